@@ -1,13 +1,14 @@
 current_design bdo_top
 
-# ASAP7 timing is in picoseconds
-set clock_period 2500
+# ASAP7 timing is in picoseconds. The flow takes the synthesis delay target
+# from the line that sets clk_period, so the name must stay.
+set clk_period 2500
 set input_delay_max 500
 set input_delay_min 50
 set output_delay_max 500
 set output_delay_min 20
 
-create_clock -name core_clock -period $clock_period [get_ports clk]
+create_clock -name core_clock -period $clk_period [get_ports clk]
 
 # PORT DELAYS
 # The registers of the neighbouring blocks hang on the same clock root as ours,

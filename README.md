@@ -139,10 +139,6 @@ synthesis increment is 638.9 um2.
   registers (`syn/constraint.sdc`). No layout run of the reworked design has
   finished. The fast-corner hold margin is small, because the RAM macros'
   clock pins see up to 433 ps of clock delay against about 200 ps for flops.
-- The flow reads the clock period from a literal `-period` value, and the
-  SDC sets it through a variable, so synthesis maps logic without a timing
-  target. Timing is still met before placement, but fixing this would change
-  every synthesized area figure, so it is left for a measured change.
 - A no-frame pass that has started a trail's slot before that trail's row is
   captured leaves the trail out of the row's group in that frame, so the trail
   loses one frame of overhead (its BIP and BEI counts, STAT and TTI byte, and
