@@ -139,12 +139,18 @@ synthesis increment is 638.9 um2.
   registers (`syn/constraint.sdc`). No layout run of the reworked design has
   finished. The fast-corner hold margin is small, because the RAM macros'
   clock pins see up to 433 ps of clock delay against about 200 ps for flops.
-- A no-frame pass that has started a trail's slot before that trail's row is
-  captured leaves the trail out of the row's group in that frame, so the trail
-  loses one frame of overhead (its BIP and BEI counts, STAT and TTI byte, and
-  the multiframe then counts as incomplete). It happens only when a stopped
-  line restarts while the pass runs, and the specification states it
-  (`review_pass_row3_counts` checks it against the model).
+- When the line stops in mid-frame for more than 1,024 cycles while the
+  receiver stays in frame, the sequencer runs a pass of every trail in the
+  gap, and the pass starts a new frame for it. The trails of the rows that
+  arrive after the line resumes are then left out of their groups for that
+  frame: their BIP-8 and BEI counts of that frame are not added, their BDI,
+  IAE, BIAE and STAT are not sampled, and their TTI index is skipped, so the
+  multiframe counts as incomplete. The pass runs with or without a pending
+  one-second strobe. The specification states the rule as a limitation, and
+  `rx_stop_periods_2` to `_4` and `review_pass_row3_counts` check it against
+  the model. Running no pass when no strobe is pending would remove the common
+  case, but it changes the RTL after the layout run, so it is left for a later
+  release.
 - The slot-service proof (`make formal`) is a full k-induction proof, but its
   cover run does not reach a no-frame pass, which needs 1,024 idle cycles.
   Pass followed by group is shown by simulation sweeps of the harness
