@@ -131,7 +131,8 @@ every aligned word is complete when the line word that finishes it arrives.
   the candidate and restarts the frame word counter there.
 * In-frame (IF) is declared when OA1 OA2 OA2 (FAS bytes 3 to 5) is found again
   at the candidate position 408 words later. Otherwise the search resumes with
-  the next valid word.
+  the next valid word. No new candidate is taken while one waits for its
+  confirmation.
 * In IF, only the presumed position is checked, with OA1 OA2 OA2. OOF is
   entered after 5 consecutive frames with that pattern wrong.
 * The frame word counter keeps running through OOF, so frame timing is kept
@@ -143,11 +144,12 @@ every aligned word is complete when the line word that finishes it arrives.
 While the line is stopped, the receiver counts time instead of frames. Every
 467 consecutive cycles without a valid word count as one frame in which the FAS
 and the MFAS are both wrong. Such a period counts for the alignment states and
-the integrations only. It advances neither the frame word counter nor the
-flywheel MFAS, so data that merely paused keeps its frame and multiframe
-position. A stopped line therefore enters OOF after five
-such periods and runs into dLOF and dLOM as a line that carries noise would.
-G.798 does not cover a stopped gearbox, and this rule is ours.
+the integrations only, and a candidate that waits for confirmation is rejected
+by it. It advances neither the frame word counter nor the flywheel MFAS, so
+data that merely paused keeps its frame and multiframe position. A stopped
+line therefore enters OOF after five such periods and runs into dLOF and dLOM
+as a line that carries noise would. G.798 does not cover a stopped gearbox,
+and this rule is ours.
 
 Loss of frame
 ~~~~~~~~~~~~~
@@ -156,9 +158,10 @@ dLOF uses the integrating timer of G.798, counted in frames. The count
 ``lof_frames`` is a register field that resets to 2,570 frames (the first whole
 number of OTU4 frames at or past 3 ms).
 
-* A counter of OOF frames advances at every frame boundary spent in OOF.
+* A counter of OOF frames advances at every frame boundary spent in OOF. A
+  stopped-line period is a frame boundary here too.
 * A counter of IF frames advances at every frame boundary spent in IF, and is
-  cleared by any OOF frame.
+  cleared by any OOF frame. Both counters stop at 4,095.
 * dLOF is declared in the frame in which the OOF counter reaches
   ``lof_frames``.
 * When the IF counter reaches ``lof_frames``, the OOF counter is cleared and
@@ -172,11 +175,12 @@ The multiframe process runs on the descrambled MFAS byte of every frame against
 a flywheel MFAS counter that advances once per frame.
 
 * In-multiframe (IM): out-of-multiframe (OOM) is entered when the received MFAS
-  differs from the counter in 5 consecutive frames.
+  differs from the counter in 5 consecutive frames. A received MFAS never
+  corrects the counter while IM holds.
 * OOM: when two consecutive frames carry MFAS values ``m`` and ``m + 1``
   (mod 256), the counter is set to follow them and IM is entered.
-* MFAS is not checked in OOF frames, and an OOF frame counts as an MFAS
-  mismatch.
+* MFAS is checked only in frames that are IF from their word 0. A candidate
+  frame, an OOF frame and a stopped-line period count as an MFAS mismatch.
 * dLOM uses the same integrating timer as dLOF, on OOM and IM, with its own
   count ``lom_frames`` that resets to 2,570.
 
@@ -213,10 +217,11 @@ row    slots in order
 
 Slots of levels and channels that the build lacks are left out. Each slot
 carries the frame's flywheel MFAS, the BIP-8 computed over frame N-2 and three
-flags.
+flags. A pass or tail slot carries the MFAS and BIP-8 of the last group, and
+no rule uses them there.
 
-* ``overhead``: the row buffer holds this frame's bytes. It is clear in a
-  candidate frame and in passes that run without a frame.
+* ``overhead``: the row buffer holds this frame's bytes. It is set in every
+  group slot and clear in every pass or tail slot.
 * ``accept``: the receiver was IF and IM when the row's word 0 passed. TTI,
   PSI and FTFL bytes are captured only then.
 * ``latch``: the frame latches the one-second counters.
@@ -242,8 +247,9 @@ A captured group therefore goes ahead of every pass or tail slot that has not
 started. The following rules complete the order.
 
 * A row-2, row-3 or row-4 group runs its trails with overhead, except the
-  trails already started in this frame by a pass or a tail. It takes over the
-  trails of its row that a pass still owes, so the pass does not run them.
+  trails already started in this frame by a pass or a tail (see the limitation
+  below). It takes over the trails of its row that a pass still owes, so the
+  pass does not run them.
 * A row captured in or after the cycle in which its latching frame is
   abandoned leaves its trails to the tail, and only its channel slots run.
 * A row-1 group starts a new frame. It drops the rest of a pass that does not
@@ -251,6 +257,17 @@ started. The following rules complete the order.
 * PM closes a latch, so in a latching frame or pass it starts only after every
   other trail. When a row-3 group goes ahead of a latching pass, its PM slot
   waits for the row-2 trails that the pass still owes.
+
+Note the limitation of this release that follows from the first rule. A pass
+starts a new frame for the sequencer. When a frame that does not latch stays
+in IF but its later rows arrive more than 1,024 cycles after its row-1 capture
+(the line stopped in mid-frame and resumed), a pass runs in between, and every
+trail whose slot the pass started before its row was captured gets no slot
+with overhead for that frame. Its BIP-8 and BEI of that frame are not
+counted, its BDI, IAE, BIAE and STAT are not sampled, and its TTI index is
+skipped, which makes the multiframe incomplete. The rule describes the RTL as
+it is and is not a design goal. It is listed with the known issues in the
+README.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -292,9 +309,10 @@ row    slot              default build  SM/PM with TCM1-6   SM/PM only
 
 A trail left to a tail starts without overhead and can start later than the
 table shows, though never later than N. In the default build TCM6, TCM5, TCM3,
-TCM2 and TCM1 are then bounded by 14, 22, 34, 42 and 50 cycles. The SM/PM with
-TCM1-6 build has the same figures except TCM6 at 10, and in the SM/PM-only
-build PM is bounded by 10.
+TCM2 and TCM1 are then bounded by 14, 22, 34, 42 and 50 cycles. In the SM/PM
+with TCM1-6 build TCM6, TCM3, TCM2 and TCM1 are bounded by 10, 34, 42 and 50
+cycles, and TCM5 stays within the table. In the SM/PM-only build PM is bounded
+by 10.
 
 BIP-8
 ~~~~~
@@ -323,13 +341,14 @@ served stays pending for the next frame.
   restarted or entered OOF during the wait.
 * If no word 0 of row 1 is captured for 1,024 cycles (the line has stopped or
   is out of frame), the sequencer runs a pass of every trail slot without
-  overhead, and repeats it every 1,024 cycles while none is captured. A pass
+  overhead, and repeats it every 1,024 cycles while none is captured. When
+  the timer runs out while a latching frame, tail or pass is still open, no
+  pass is started and the open latch is abandoned instead (above). A pass
   waits for a running group, and a row-1 capture cancels a pass that has not
-  started. Such a pass latches if
-  the flag is pending, and otherwise only adds zero counts. A row captured
-  during a pass is served ahead of it (see the slot order above), so its
-  trails that the pass has not started are served with overhead, and they
-  latch with the pass when it latches.
+  started. Such a pass latches if the flag is pending, and otherwise changes
+  nothing. A row captured during a pass is served ahead of it (see the slot
+  order above), so its trails that the pass has not started are served with
+  overhead, and they latch with the pass when it latches.
 * ``counters_latched`` is raised once PM, the last trail slot of a latching
   frame, tail or pass, has written its counts.
 
@@ -349,16 +368,22 @@ Trail monitoring
 One pipeline serves the SM, PM and TCM trails, one slot each per frame. A trail
 changes its state only in its own slot. Each level has a mode.
 
-* Off: the trail's defects and counts are held clear, and nothing is captured.
+* Off: every slot of the trail writes the reset state, clear defects and zero
+  counts, and no TTI byte is read or captured.
 * Monitor: defects are detected and counts are kept, but the trail drives no
   consequent action and no backward information.
 * Terminate: as monitor, and the trail also drives the consequent actions and
   the backward information.
 
-A mode change takes effect in the level's next slot. Every rule below applies
-only in slots with ``overhead`` set, except where it says otherwise. A slot
-without overhead leaves every persistence count and defect unchanged and adds
-zero to the counters.
+A mode change reaches the trail's state, defects and counters in the level's
+next slot. The consequent actions, the backward information and the transmit
+insertion follow the mode register at once. Every rule below applies only in
+slots with ``overhead`` set, except where it says otherwise. What a slot
+without overhead does is given with the slot schedule below.
+
+"Consecutive frames" in the persistence rules below means consecutive slots
+with overhead of the trail. Frames that give the trail no such slot (OOF and
+candidate frames, passes and tails) neither break nor extend a run.
 
 BIP-8 and BEI
 ~~~~~~~~~~~~~
@@ -401,9 +426,11 @@ dIAE          TCM               010
 The reference document clears a PM defect on "normal STAT = 001" and a TCM
 defect on "STAT other than the code", with no count. We clear each defect when
 a different STAT value has been accepted, so the clear takes the same
-persistence as the declare. STAT alternating between 101 and 111 every frame
-therefore changes nothing: from a normal state no defect is declared, and after
-dLCK it stays declared. The accepted STAT resets to 001.
+persistence as the declare. A frame that carries the accepted value clears
+the candidate count, and a frame with another value starts a new candidate at
+a count of 1. STAT alternating between 101 and 111 every frame therefore
+changes nothing: from a normal state no defect is declared, and after dLCK it
+stays declared. The accepted STAT resets to 001. SM has no STAT field.
 
 TTI
 ~~~
@@ -413,9 +440,11 @@ to 15 are the SAPI, 16 to 31 the DAPI and 32 to 63 the operator-specific field.
 The expected TTI and two received banks of each trail are kept in the shared
 RAM, and a pointer bit says which bank is accepted.
 
-* A byte is captured only when the slot's ``accept`` flag is set. A multiframe
-  with a missing byte counts as changed.
-* The new byte is written into the received (not accepted) bank.
+* A slot with overhead of a trail that is not off handles the byte at its
+  index once the byte RAM clear has finished. It reads the expected, accepted
+  and received bytes at the index.
+* The new byte is captured, that is written into the received (not accepted)
+  bank, only when the slot's ``accept`` flag is set.
 * Four flags are kept over the multiframe:
 
   - changed: the byte differs from the previous multiframe's byte. That byte
@@ -429,16 +458,26 @@ RAM, and a pointer bit says which bank is accepted.
 
 * The TIM mask of a level selects which of SAPI, DAPI and the operator field
   are compared.
-* At the end of each multiframe (index 63), a complete unchanged multiframe
-  advances the stability count, a changed one restarts it at 1, and one with a
-  missing byte sets it to 0.
-* When the stability count reaches ``tti_persist`` (a register field that
+* A multiframe is complete when its 64 indexes were handled in consecutive
+  slots of the trail and every byte was captured. A byte handled without
+  capture makes it incomplete. A skipped index (no slot handled it, for
+  example in an OOF frame or during the byte RAM clear) makes it incomplete
+  too, and at the first slot after the skip the stability count restarts at 0
+  and the just-swapped bit is cleared.
+* At the end of each multiframe (the slot of index 63), a complete unchanged
+  multiframe advances the stability count (it stops at 15), a complete changed
+  one restarts it at 1, and an incomplete one sets it to 0.
+* When the stability count is at least ``tti_persist`` (a register field that
   resets to 3, counted in multiframes) and differs is set, the banks swap by
   flipping the pointer bit, the just-swapped bit is set, and dTIM takes the
   received mismatch of that multiframe.
-* At every other multiframe end, dTIM takes the accepted mismatch. dTIM
-  therefore always describes the accepted TTI, and follows software changes of
-  the expected TTI or the mask within one multiframe.
+* At every other multiframe end, dTIM takes the accepted mismatch, unless an
+  index of that multiframe was skipped, in which case dTIM keeps its value.
+  dTIM therefore always describes the accepted TTI, and follows a software
+  change of the expected TTI or the mask by the end of the first whole
+  multiframe after it.
+* A multiframe whose index-63 slot does not run has no end. Its flags are
+  dropped at the next index 0.
 
 A single errored byte, a one-multiframe flap, or the bytes received during the
 five frames before OOF after a slip never reach dTIM.
@@ -450,9 +489,9 @@ Near-end and far-end counts of every trail accumulate in a counter RAM of
 25-bit words that saturate at 2^25 - 1. Each trail has two banks. In a latching
 frame the trail's slot writes the frame's counts into the idle bank instead of
 adding, and the bank roles swap once every trail of the frame has done so. The
-latched bank is what software reads. A read that arrives while a latching frame
-or pass is in progress waits until it has finished, so a read never returns a
-half-latched set.
+latched bank is what software reads. A read is held from the start of the
+first latching trail slot until PM has written its far-end count and the banks
+have swapped, so a read never returns a half-latched set.
 
 State storage
 ~~~~~~~~~~~~~
@@ -537,7 +576,8 @@ Slot-held registers
 The sticky bits, interrupt mask and TIM mask of a trail live in its
 configuration row. The register block passes each access as one request and
 holds it until the trail engine reports it done. The engine serves the request
-only in free cycles, with an APB counter read first when both wait.
+only in free cycles. In a free cycle the second cycle of a register write comes
+first, then a waiting APB counter read, then a new register request.
 
 * A read takes one free cycle and is done in the next cycle, with the data.
 * A write reads the row in one free cycle and writes it in the next, merging
@@ -548,8 +588,8 @@ only in free cycles, with an APB counter read first when both wait.
 * A sticky clear committed before the slot reads the row is overridden when
   the slot sets the same bit. A clear committed after the slot's write-back
   clears it. Slots only ever set sticky bits.
-* A mask or TIM-mask write committed after a slot has read the row takes
-  effect in that trail's next slot.
+* A TIM-mask write takes effect in the trail's next slot. A mask write
+  changes the interrupt summary at its commit.
 * The interrupt summary of the trail is recomputed at every write of the row,
   by a slot or by a commit.
 
@@ -571,25 +611,26 @@ byte accesses, so slots that run during it still count, filter and latch.
 Backward information
 ~~~~~~~~~~~~~~~~~~~~
 
-Each slot of a terminated trail reports the frame's near-end violation count,
-tagged with the frame's MFAS. The reports go to the consequent-action unit,
-which keeps one report per level for the transmitter (see backward
-information below).
+Each slot with overhead of a terminated trail reports the frame's near-end
+violation count to the consequent-action unit in the second cycle of the slot.
+That unit keeps one 4-bit count per level for the transmitter (see backward
+information below). Slots without overhead report nothing that is kept.
 
 Payload and fault channels
 --------------------------
 
 * PSI: the PSI byte (row 4, column 15) is written to the receive PSI region at
   index MFAS when ``accept`` is set. PT is PSI[0]. A PT value is accepted when
-  it has been received in ``pt_persist`` consecutive multiframes (register
-  field, reset value 3). dPLM is declared while the accepted PT differs from
-  the expected PT register. The accepted PT resets to the expected PT reset
+  it has been seen in ``pt_persist`` consecutive captures of PSI[0], one per
+  multiframe (register field, reset value 3). A multiframe without a capture
+  neither breaks nor extends the run. dPLM is declared while the accepted PT
+  differs from the expected PT register. The accepted PT resets to the expected PT reset
   value, so dPLM is clear after reset.
 * FTFL: the FTFL byte (row 2, column 14) is written to the receive FTFL region
   at index MFAS when ``accept`` is set. The forward field (byte 0) and the
   backward field (byte 128) are each accepted after ``ftfl_persist``
-  consecutive identical multiframes (reset value 3), and each accepted change
-  raises an event.
+  consecutive identical captures, one per multiframe (reset value 3), and each
+  accepted change raises an event.
 * APS/PCC: the four bytes (row 4, columns 5 to 8) belong to the level that MFAS
   bits 6 to 8 (the three least significant) select: 0 is the ODU path, 1 to 6
   are TCM1 to TCM6 and 7 is ODU SNC/I. A level's value is accepted after
@@ -597,21 +638,23 @@ Payload and fault channels
   and each accepted change raises an event for the level.
 * GCC: GCC0 (row 1, columns 11 and 12), GCC1 (row 4, columns 1 and 2) and GCC2
   (row 4, columns 3 and 4) deliver two bytes per frame each, in column order,
-  from frames with ``overhead`` set. Each channel has a four-byte receive FIFO.
-  A byte that finds the FIFO full is dropped and counted as an overflow. Each
-  channel also has a four-byte transmit FIFO. When the transmitter needs a
-  byte and the FIFO is empty, it sends the idle byte register and counts an
-  underrun. The overflow and underrun counters are 16 bits and saturate.
+  from every group slot, in IM or not. Each channel has a four-byte receive
+  FIFO. A byte that finds the FIFO full is dropped and counted as an overflow.
+  Each channel also has a four-byte transmit FIFO, from which the transmitter
+  takes the channel's two bytes of a frame at once. Each byte that the FIFO
+  cannot supply is sent as the idle byte register and counted as an underrun.
+  The overflow and underrun counters are 16 bits and saturate.
 
-A build without FTFL, APS or GCC keeps the ports, drives the outputs to zero,
-never asserts ``gcc_tx_ready``, and reads zero in the registers of the missing
-feature.
+A build without FTFL, APS or GCC keeps the ports and drives the outputs of the
+missing feature to zero, so it never asserts ``gcc_tx_ready``. The registers
+of the feature return PSLVERR, and its bits in shared registers read zero (see
+:doc:`interface`).
 
 Consequent actions
 ------------------
 
-Server signal fail (SSF) is dLOF or dLOM. For each monitored level we define
-its trail signal fail (TSF).
+Server signal fail (SSF) is dLOF or dLOM. For each level of the build we
+define its trail signal fail (TSF) from the raw defects.
 
 * SM: TSF = SSF, or dTIM when SM's TIM action is enabled.
 * PM and TCM: TSF = SSF, dAIS, dLCK, dOCI, dLTC (TCM only), or dTIM when the
@@ -641,28 +684,34 @@ Consequent actions follow G.798.
   except the FTFL byte, and over the OPU (columns 15 to 3824). The FA OH, the
   OTU OH and the FEC area pass unchanged.
 * The client stage samples aAIS and the TCM removal at each client frame start,
-  so they apply to whole frames. Client signal fail is raised in the cycle after
-  its condition appears, and is cleared only at a client frame start, so a
-  stopped line still reports it.
+  so they apply to whole frames. The client actions are registered once, so
+  ``client_rx.signal_fail`` rises two cycles after the defect that raises it
+  changes in the status registers. It is cleared only with a client frame
+  start whose actions no longer raise it, so a stopped line still reports it.
 
 Backward information
 ~~~~~~~~~~~~~~~~~~~~
 
 For each terminated level the consequent unit offers the transmitter a BEI/BIAE
-nibble and a BDI bit. BDI is the level's TSF. BIAE is sent for SM and TCM while
-the level's dIAE is declared. Otherwise BEI carries the latest unsent near-end
-report.
+nibble and a BDI bit. BDI is the level's TSF. BIAE (1011) is sent for SM and
+TCM while the level's raw dIAE is declared. Otherwise BEI carries the level's
+unsent count, a 4-bit mailbox filled by the near-end reports of its slots.
 
-* Each report is sent exactly once. When the transmitter inserts a level's
-  byte and no unsent report exists, it sends BEI = 0.
-* A new report replaces an unsent one, except that a zero report never
-  replaces an unsent nonzero one. When both are nonzero, the older is dropped.
-* A level that is not terminated sends BEI = 0, BDI = 0 when the transmitter
-  sources it.
+* A nonzero report replaces the count. A zero report leaves it, so a zero
+  report never replaces an unsent nonzero one, and of two nonzero reports the
+  older is dropped.
+* The transmitter takes the count when it inserts the level's byte, which
+  empties the mailbox. Each count is therefore sent at most once, and a byte
+  with no unsent count carries BEI = 0. A report that arrives in the cycle of
+  a take is kept for the next byte.
+* A byte sent with BIAE also takes the count, which is then lost.
+* A level that is not terminated has an empty mailbox. The transmitter sources
+  its byte only for SM, whose OTU overhead is always sent, with BEI = 0 and
+  BDI = 0.
 
-Receive and transmit frames are not locked to each other, so a receive frame
-may be reported one frame later than its successor's would be, but never
-twice.
+Receive and transmit frames are not locked to each other. A report can wait
+up to one transmit frame for its take, and a nonzero report that a newer one
+replaces first is never sent.
 
 Transmitter
 -----------
@@ -673,10 +722,13 @@ counter and MFAS, which run freely from reset starting at word 0 and MFAS 0,
 and it issues ``client_tx_req`` with the word's markers in the same cycle. The
 response must arrive exactly ``client_latency`` cycles later. ``line_tx`` is
 valid exactly ``client_latency`` + D cycles after its slot, where D is the
-fixed pipeline depth given in :doc:`interface`.
+fixed pipeline depth given in :doc:`interface`. A new ``client_latency`` is
+taken in the first cycle in which no launched word still awaits its response,
+so responses already on their way keep the old latency.
 
-* A missing response (none in the expected cycle) sets a sticky error, and the
-  word is sent as all-ones, scrambled as usual.
+* A missing response (none in the expected cycle) sets a sticky error. The
+  client data of the word are taken as all-ones, and the word then passes the
+  steps below like any other.
 * A response in a cycle where none is expected sets a sticky error and is
   dropped.
 
@@ -690,33 +742,42 @@ Each word then passes these steps in order.
    BEI/BIAE and BDI from the backward information, and STAT from the level's
    transmit STAT field. While a maintenance signal is selected, PM insertion
    and PSI insertion are suppressed, and FTFL insertion too for LCK and OCI,
-   so that the far end sees the maintenance signal at the path level.
+   so that the far end sees the maintenance signal at the path level. TCM
+   insertion goes on under a maintenance signal.
 3. Channel insertion, each only when its enable is set: FTFL from the transmit
    FTFL region at index MFAS, APS/PCC from the transmit APS register in frames
    whose MFAS bits 6 to 8 equal the APS level field, and GCC1 and GCC2 from
    their FIFOs. PSI is inserted from the transmit PSI region at index MFAS only
-   when PM is terminated. A disabled channel passes the client's bytes.
+   when PM is terminated. A disabled channel passes the client's bytes, and
+   its FIFO is not read.
 4. The OPU is folded into the frame's BIP-8. This comes after PSI insertion
    because PSI lies inside the OPU.
 5. OTU overhead: FAS, MFAS, the SM bytes (TTI from the SM transmit region, the
    BIP-8 of frame N-2, BEI/BIAE and BDI from the backward information when SM
    is terminated, IAE from the register), GCC0 from its FIFO and zeros in
-   row 1, columns 13 and 14. The OTU overhead is always sourced.
+   row 1, columns 13 and 14. The OTU overhead is always sourced, so GCC0 has
+   no enable and its FIFO is read in every frame. A build without GCC sends
+   GCC0 as zeros.
 6. The FEC area is zeroed, or passed through when the FEC mode says so.
 7. Everything except the FAS is scrambled.
 
 Levels that are not terminated pass the client's bytes through.
 
-The RAM bytes that a frame needs (a TTI byte per terminated level, PSI and
-FTFL) sit in one staging register each. Each entry is refilled for the next
-frame, at index MFAS + 1, only after its own row's word 0 has passed insertion.
-A frame therefore never sends a byte fetched for the following frame.
+The RAM bytes that a frame may need (a TTI byte for every level of the build,
+PSI, and FTFL in builds with it) sit in one staging register each, whatever
+the modes. Each entry is refilled for the next frame, at index MFAS + 1, only
+after its own row's word 0 has passed insertion. A frame therefore never sends
+a byte fetched for the following frame. The entries hold zero from reset until
+their first refill, and refills wait for the byte RAM clear.
 
 Shared RAM and arbitration
 --------------------------
 
-One byte-wide single-port RAM holds every TTI, PSI and FTFL byte of both
-directions. Its map is the same in every build.
+One shared RAM holds every TTI, PSI and FTFL byte of both directions. It is
+byte-addressed and serves one byte access per cycle, and read data returns two
+cycles after the grant. It is built from 128x64 register-file macros, two
+512-byte regions to a macro, and a 512x8 macro for an odd last region, as
+:doc:`interface` lists per build. Its map is the same in every build.
 
 ===========  ==========================================================
 bytes        content
@@ -733,9 +794,11 @@ t*256 + 192  trail t transmit TTI
 
 Access is granted by fixed priority: the clear walk, then the receive slots,
 then the transmit refills, then APB. After reset the clear walk writes zeros to
-every macro in parallel, for as many cycles as :doc:`interface` gives for the
-build. The engines skip RAM work until it finishes, and APB RAM-window
-accesses wait for it.
+every macro in parallel, one word per cycle, for the depth of the deepest
+macro: 128 cycles, or 512 cycles in the SM/PM with TCM1-6 build. Until it
+finishes no access is granted. The trail slots handle no TTI byte (the index
+counts as skipped), the receive PSI and FTFL bytes are not written, the
+transmit refills wait, and APB RAM-window accesses wait.
 
 Reset
 -----
@@ -745,5 +808,13 @@ synchronizer, so the whole block resets together. While reset is asserted and
 for the two cycles of the synchronizer, no port accepts a transfer: line and
 client input words are ignored, ``gcc_rx`` and ``line_tx`` are not valid,
 ``gcc_tx_ready`` is low, ``client_tx_req`` is not issued and APB returns
-PREADY low. Registers return to their reset values, RAM contents are cleared
-by the clear walk, and every defect, counter and FIFO is cleared.
+PREADY low.
+
+* Registers return to their reset values, and every FIFO, FEC counter and
+  latched FEC value is cleared.
+* The receiver starts in OOF and OOM with dLOF and dLOM clear, the accepted
+  PT is 0x07, and every trail has its reset state, with accepted STAT 001 and
+  no defect.
+* The counter RAM walk clears every trail counter and state row in the first
+  64 cycles, and the byte RAM clear walk zeros the shared RAM (above).
+* The transmit frame and MFAS counters start at word 0 and MFAS 0.
