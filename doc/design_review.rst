@@ -1,12 +1,18 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second reading of the plan added cases S1 to S6.
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show, R1 to R8 below. The plan was fixed before
+the RTL was written. The table also keeps cases S1 to S6, further faults of
+the plan with their fixes, and the area rework had a review of its own (A1 to
+A3).
+
 Each row gives the failing case, its severity, the fix or the reason for none,
-and the test or run that covers it. Test names are those of
-``dv/tests/top.list`` and the unit test lists.
+and the test or run that covers it. A top-level test is named as in
+``dv/tests/top.list`` with its builds, a unit or harness test as
+``unit/name`` from its ``tests.list``, and a run by its make target. Where the
+test is narrower than the case, the row says so.
 
 First review
 ------------
@@ -28,16 +34,27 @@ First review
        row-3 TTI bytes flipped between indices m and m+1.
      - Each staging entry is refilled for the next frame only after its own
        row's word 0 has passed insertion.
-     - ``tx_r1_psi`` (three builds, transmit phase swept), ``tx_overhead``
+     - ``tx_r1_psi`` (default and SM/PM with TCM1-6 builds): loopback with
+       PSI[1] unlike PSI[0] and a distinct TTI per level, at three receive
+       phases against the transmit frame. Every transmitted overhead byte is
+       compared with the model, and the accepted PT, the absence of dPLM and
+       dTIM, and the sent TTI in a received bank are checked. ``tx_overhead``
+       (three builds) compares every transmitted TTI and PSI byte.
    * - R2
      - high
      - dTIM came from each multiframe's raw received bytes. One bit error in a
        SAPI byte raised dTIM for 64 frames and brought ODU-AIS and BDI. A TTI
        change in mid-multiframe raised dTIM 192 frames before acceptance.
+       Garbage bytes written during the five frames before OOF after a slip
+       did the same.
      - dTIM follows the accepted TTI. At a bank swap it takes the accepted
        multiframe's received mismatch, and at every other multiframe end the
        accepted-versus-expected mismatch.
-     - ``trail_tim_single_error``, ``trail_tim_slip``, ``trail_tti_change``; unit tests ``tti_sapi_error``, ``tti_slip``, ``tti_change``
+     - ``trail_tim_single_error`` and ``trail_tim_slip`` (default, TIM action
+       on every level): no dTIM, and the transmitted BDI compared with the
+       model. ``trail_tti_change`` (default): a change at index 20 gives dTIM
+       in the model's frame. Unit tests ``trail_engine/tti_sapi_error``,
+       ``trail_engine/tti_slip`` and ``trail_engine/tti_change``.
    * - R3
      - medium
      - After a swap the received bank still held the TTI from two versions
@@ -45,7 +62,9 @@ First review
        then Y again.
      - A just-swapped bit makes the first multiframe after a swap compare
        against the accepted bank.
-     - ``trail_tti_yyyxy``; unit test ``tti_flap``
+     - ``trail_tti_yyyxy`` (default): exactly one acceptance. Unit test
+       ``trail_engine/tti_flap`` starts with X accepted, so the received bank
+       holds X from two versions back as in the case.
    * - R4
      - high
      - Transmit stages advanced only on line_tx_slot, so latency varied with
@@ -54,7 +73,13 @@ First review
      - Both directions are per-cycle pipelines with valid tokens. Only the
        frame counters and the receive window register advance on slot or
        valid.
-     - ``rx_align_offsets``, ``rx_ppm_fast_*``, ``tx_latency_*``; line receiver unit tests ``offsets``, ``gaps_*``
+     - ``tx_latency_0``, ``tx_latency_4``, ``tx_latency_15`` (default) and
+       ``tx_latency_9`` (SM/PM only) under random, clustered and back-to-back
+       slots. ``rx_align_offsets`` (three builds), ``rx_ppm_fast_random``,
+       ``rx_ppm_fast_clustered`` and ``rx_ppm_fast_back_to_back``. The
+       testbench asserts both latencies in every top-level test. Unit tests
+       ``line_rx/offsets``, ``line_rx/gaps_random``,
+       ``line_rx/gaps_clustered`` and ``line_rx/gaps_back_to_back``.
    * - R5
      - medium
      - A one_second strobe in mid-round latched some trails on frame N and
@@ -62,14 +87,21 @@ First review
      - The strobe is held pending and sampled at the row-1 group, so every
        trail and the FEC counters latch on one frame. After 1,024 cycles
        without a group a pass without overhead runs.
-     - ``trail_latch_sweep``, ``trail_latch_stopped``; unit test ``latch``; ``make formal`` (service)
+     - ``trail_latch_sweep`` (default): the strobe at every 16th cycle of a
+       frame and at every cycle near the frame boundary, with BIP errors, and
+       the latched counts compared each time. ``trail_latch_stopped``
+       (default): strobes during a stop of a few thousand cycles, not the 2 s
+       of the case. Unit test ``trail_engine/latch``, and the service proof
+       of ``make formal``.
    * - R6
      - medium
      - aAIS was raised for dLOF or dLOM only when SM was terminated, so a fibre
        cut with SM in monitor or off sent noise to the client.
      - dLOF and dLOM raise aAIS in every SM mode. Only SM dTIM is gated by
        terminate mode and its action enable.
-     - ``chan_lof_modes``, ``chan_lom_modes``
+     - ``chan_lof_modes`` and ``chan_lom_modes`` (default): SM off, monitor
+       and terminate, with ODU-AIS and signal fail checked on every client
+       frame between the defect edges.
    * - R7
      - high
      - Adding TCM1-6 was estimated at about 35% of the SM/PM-only area against
@@ -78,8 +110,11 @@ First review
      - Trails are served per row with no per-level buffering, the counters
        move to one counter RAM macro, the state entry is lean and insertion is
        shared. The three extra RAM macros remain, because exact TTI
-       acceptance needs them, so the target is decided by measurement.
-     - ``make synth``
+       acceptance needs them, so the target is decided by measurement. The
+       first synthesis missed it, which led to the area rework below.
+     - ``make synth`` for the SM/PM-only and SM/PM with TCM1-6 builds, with
+       ``make breakdown`` for the per-level parts. The measured figures are in
+       the README.
    * - R8
      - low
      - The APB RAM-window wait bound ignored the clear walk after reset, which
@@ -87,20 +122,10 @@ First review
      - All macros are cleared in parallel, one word per cycle (now 128 cycles,
        or 512 in the SM/PM build with TCM1-6, whose last region is a 512x8
        macro), and the bound after reset is the clear plus the normal wait.
-     - ``apb_ram_after_reset``
-
-Second review
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 8 35 30 22
-
-   * - id
-     - severity
-     - failing case
-     - fix
-     - covered by
+     - ``apb_ram_after_reset`` (default and SM/PM only): a RAM-window read in
+       the first cycle after reset, three times. Both builds have the
+       128-cycle walk. No test makes this access in the SM/PM with TCM1-6
+       build, whose walk takes 512 cycles.
    * - S1
      - high
      - With the line stopped no frame boundary comes, so OOF and dLOF were
@@ -111,7 +136,9 @@ Second review
        MFAS wrong, so OOF and then dLOF follow. Reports are sent once and BEI
        is 0 without a new report, BDI follows dLOF, and client signal fail
        rises at once and clears only at a frame start.
-     - ``rx_stopped_line``, ``review_stopped_line``
+     - ``rx_stopped_line`` (default, SM/PM with TCM1-6),
+       ``review_stopped_line`` (three builds) and unit test
+       ``line_rx/stopped_line``.
    * - S2
      - high
      - With PM terminated and LCK selected, PM and PSI insertion overwrote the
@@ -119,7 +146,8 @@ Second review
        dLCK and took the pattern as payload. OCI and AIS failed the same way.
      - While a maintenance signal is selected, PM and PSI insertion are
        suppressed, and FTFL insertion too for LCK and OCI.
-     - ``tx_maint``
+     - ``tx_maint`` (default, SM/PM only): each signal decoded from
+       ``line_tx`` as the far end sees it, with PM terminated.
    * - S3
      - medium
      - After a one-byte insertion the fifth FAS failure entered OOF and the
@@ -130,7 +158,12 @@ Second review
        captured for confirmed frames. A latching frame that is abandoned runs
        its remaining trail slots at once without overhead, and a trail served
        that way is not served again in the same frame.
-     - ``review_realign_latch``; ``make formal`` (service, trail served once per frame); harness test ``idle_abandon``
+     - ``review_realign_latch``, ``review_realign_latch_oof`` and
+       ``review_realign_latch_stop`` (default, the last also SM/PM only),
+       ``review_latch_timer`` (default, SM/PM with TCM1-6) and
+       ``review_pass_collision`` (default). Harness test
+       ``formal_service/idle_abandon``, and the service proof of
+       ``make formal`` (each trail served once per frame).
    * - S4
      - medium
      - With PM in monitor mode, PSI, FTFL, APS and GCC insertion still changed
@@ -139,7 +172,10 @@ Second review
      - PSI is inserted only when PM is terminated. FTFL, APS, GCC1 and GCC2
        insertion each have an enable, and the client's bytes pass when it is
        clear.
-     - ``review_pm_passthrough``
+     - ``review_pm_passthrough`` (default twice, SM/PM only): a client that
+       computes its own PM BIP-8 and PT in loopback with PM in monitor mode,
+       zero PM violations over 300 frames and one injected error counted
+       once. ``tx_overhead_modes`` (default) with random modes.
    * - S5
      - medium
      - Receive and transmit frames run at different rates, so a BEI report
@@ -147,7 +183,10 @@ Second review
      - Each report is sent once and BEI is 0 without a new one. A zero report
        never replaces an unsent nonzero one, and of two nonzero reports the
        older is dropped.
-     - ``review_bei_rates``, ``tx_bei``
+     - ``review_bei_rates`` (default, SM/PM with TCM1-6),
+       ``review_bei_rates_wide`` (default, SM/PM only),
+       ``review_bei_rates_dense`` (default) and ``tx_bei`` (default, also
+       with ``+dense``, and SM/PM only), against the report-rule model.
    * - S6
      - high
      - G.709 computes FEC parity over unscrambled data, but the block handed a
@@ -156,15 +195,18 @@ Second review
      - line_tx carries a start-of-frame marker, and the FEC neighbours are
        specified to descramble, compute or check parity, and scramble again,
        on both sides.
-     - The transmit tests' line monitor checks ``sof`` on every frame, and ``tx_fec_modes`` the FEC area in both modes. The neighbours themselves are outside the block.
+     - The ``line_tx`` monitor of every transmit test fails a frame without
+       ``sof`` or with ``sof`` out of place, and ``tx_fec_modes`` (default)
+       checks the FEC area in both modes. The neighbours themselves are
+       outside the block.
 
 Review of the area rework
 -------------------------
 
 The area rework moves the trail state, the TIM mask and the sticky and mask
-bits of the trail defects into the counter RAM. It was reviewed in the same
-way before design work, with the requirements and the plan and its
-area-rework section.
+bits of the trail defects into the counter RAM, and the byte RAM onto
+register-file macros. It was reviewed in the same way before design work, with
+the requirements and the plan and its area-rework section.
 
 .. list-table::
    :header-rows: 1
@@ -177,22 +219,28 @@ area-rework section.
      - covered by
    * - A1
      - high
-     - Software clears SM's dTIM sticky bit. The register block's
-       read-modify-write reads the trail's row, SM's slot then reads the same
-       row, declares dBDI and writes the row back with the dBDI sticky bit
-       set, and the APB write lands last without it. The dBDI sticky bit and
-       its interrupt are lost while the status shows dBDI. In the other order
-       the slot's write-back undoes a clear that was already acknowledged, and
-       a whole-row write also rewrites the trail's state outside its slot.
+     - Software writes 0x80 to SM's sticky register. Its read-modify-write
+       reads the trail's row, SM's slot then reads the same row, declares
+       dBDI and writes sticky 0xC0, and the APB write lands last with 0x00.
+       The dBDI sticky bit and its interrupt are lost while the status shows
+       dBDI. In the other order the slot's write-back undoes a clear that was
+       already acknowledged, and a whole-row write also rewrites the trail's
+       BDI count and bank pointer outside its slot.
      - Sticky, mask and TIM mask have a row of their own. APB posts a
        one-entry request that the trail engine commits in a counter-RAM cycle
        outside every slot's row accesses, never between a slot's read and its
        write-back. Slots only set sticky bits. The summary flop is recomputed
        at the commit, and PREADY follows it.
-     - ``review_sticky_race``
+     - ``review_sticky_race`` (default, SM/PM only): a sticky clear, a mask
+       write and a TIM-mask write swept over every cycle of a slot that
+       changes a defect. The effect of the TIM-mask write on dTIM is not
+       checked there, but unit test ``trail_engine/reg_sweep`` checks it. The
+       assertions of ``bdo_trail_engine`` check that state rows are written
+       only in their trail's slot and that no commit falls between a slot's
+       read of the row and its write-back, in every test.
    * - A2
      - high
-     - With longer trail slots a pass without a frame (or the flush of an
+     - With ten-cycle slots a pass without a frame (or the flush of an
        abandoned latching frame) takes 80 cycles. A row-3 capture right after
        it starts waits, and PM runs after row 4's word 0 has overwritten the
        row buffer. PM then reads reserved zeros: false BIP violations, STAT
@@ -200,17 +248,35 @@ area-rework section.
      - Pass and flush slots change no state and touch only counter rows. A
        captured row group goes ahead of pass slots that have not started, and
        the service bound covers a pass followed by a group.
-     - ``review_pass_row3``, ``review_pass_row3_counts``; ``make formal``
-       (service proof, with the ``formal_service`` sweeps ``pass_row*`` and
-       ``tail_row*`` in simulation)
+     - ``review_pass_row3`` and ``review_pass_row3_counts`` (default): row 3
+       captured from 8 cycles before to 72 after a pass is due, with and
+       without a strobe. The service proof of ``make formal``, whose cover
+       run does not reach a pass, and the harness sweeps
+       ``formal_service/pass_row1``, ``formal_service/pass_row1_latch``,
+       ``formal_service/pass_row2_latch``, ``formal_service/pass_row3``,
+       ``formal_service/pass_row3_latch``, ``formal_service/pass_row4_latch``,
+       ``formal_service/tail_row2``, ``formal_service/tail_row3`` and
+       ``formal_service/random_line``.
    * - A3
      - medium
      - After reset the first row-1 group can start about 412 cycles in,
-       inside the byte-RAM clear walk. If the trail state lives in the counter
-       RAM and waits for that walk, the first served frame is skipped and
-       dBDI declares a frame late. If the slot runs, the walk overwrites its
-       update.
-     - The counter RAM has its own short walk over its used rows, with reset
+       inside the 512-cycle byte-RAM clear. If the trail state lives in the
+       counter RAM and the engines skip RAM work until the clear ends, the
+       first served frame is skipped and dBDI declares one frame late. If the
+       slot runs, the walk overwrites its update.
+     - The counter RAM has its own short walk over its rows, with reset
        values, finished long before the first group and independent of the
        byte-RAM clear.
-     - ``review_reset_traffic`` (three builds)
+     - ``review_reset_traffic`` (three builds): line at full rate with BDI and
+       BIP errors from the first cycle after reset, and every defect edge,
+       three latches and the sticky bits compared with the model.
+
+The first reviewers also raised four points outside their faults.
+
+* The STAT clear rules are stated in :doc:`specification` and pinned by the
+  STAT-alternating tests ``trail_stat_alt`` and ``trail_engine/stat``.
+* The priority encoder of the FAS search is written as a tree.
+* The trail engine registers the row it reads and the popcount before the
+  saturating add.
+* The 2,570-frame LOF and LOM defaults are used only by their own directed
+  tests (see :doc:`test_plan`).
