@@ -25,25 +25,26 @@ Testbenches
      - ``dv/unit/scrambler/tests.list``
      - The keystream module alone. A bit-serial generator, written from the
        scrambler rules of :doc:`specification` without the RTL or the other
-       models, predicts every keystream byte. ``first_bytes`` compares the
-       first 64 bytes from MFAS (lane 6 of word 0 onward) and checks that
-       lanes 0 to 5 of word 0 (FAS) get no keystream. ``frames`` compares
-       three whole frames with random gaps, and ``restart`` starts new frames
-       in mid-frame. No published G.709 keystream was found, so no fixture
+       models, predicts every keystream byte. ``scrambler/first_bytes``
+       compares the first 64 bytes from MFAS (lane 6 of word 0 onward) and
+       checks that lanes 0 to 5 of word 0 (FAS) get no keystream.
+       ``scrambler/frames`` compares three whole frames with random gaps, and
+       ``scrambler/restart`` starts new frames in mid-frame. No published G.709 keystream was found, so no fixture
        from outside is compared.
    * - ``tb_trail_engine``
      - ``dv/unit/trail_engine/tests.list``
      - The trail engine with a RAM and arbiter model and the real counter RAM
-       wrapper. A slot-by-slot model is compared after every row group
-       (defects of all eight trails), on every backward report and on every
-       counter read.
+       wrapper, in the slot sequence of the default build. A slot-by-slot
+       model is compared after every row group (defects and interrupt
+       summaries of all eight trails), on every backward report, on every
+       counter read and on every slot-held register read.
    * - ``tb_top``
      - ``dv/tests/top.list``
-     - The whole block in the default, SM/PM/TCM and SM/PM builds, with a
-       far-end transmitter, a client mapper, an APB master and a reference
-       model of the receive, trail, channel and transmit rules. The
-       testbench also asserts the fixed receive and transmit latencies, the
-       APB protocol and quiet ports during reset in every test.
+     - The whole block in the default, SM/PM with TCM1-6 and SM/PM-only
+       builds, with a far-end transmitter, a client mapper, an APB master and
+       a reference model of the receive, trail, channel and transmit rules.
+       The testbench also asserts the fixed receive and transmit latencies,
+       the APB protocol and quiet ports during reset in every test.
 
 The proofs in ``dv/formal`` cover the aligner evidence, the slot service and
 the RAM arbiter (``make formal``). Each harness is also simulated in Verilator
@@ -53,17 +54,17 @@ so on. They are part of ``make test`` and of the coverage figures, while the
 proofs are not.
 
 We run the tests with ``make test``. Every test runs with a fixed seed, taken
-from ``+seed`` on its list line or 1 by default. Only ``rx_lof_default``, ``rx_lom_default`` and the unit tests
-``lof_default`` and ``lom_default`` use the reset integration count of 2,570
-frames.
+from ``+seed`` on its list line or 1 by default. Only ``rx_lof_default``,
+``rx_lom_default``, ``line_rx/lof_default`` and ``line_rx/lom_default`` wait
+for the reset integration count of 2,570 frames.
 
 Rules and tests
 ---------------
 
 Each row names the tests that exercise the rule and check its result, as read
-from the test sources. A unit test
-is written as ``unit/name``, and a top-level test by its name in
-``dv/tests/top.list``, where its builds are given.
+from the test sources. A unit or harness test is written as ``unit/name``, and
+a top-level test by its name in ``dv/tests/top.list``, where its builds are
+given. Every test of the lists appears in this table.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +81,7 @@ is written as ``unit/name``, and a top-level test by its name in
        receive test through the far-end transmitter, ``line_rx/gaps_random``
    * - FEC neighbours (``sof`` on ``line_tx``, FEC area zeroed or passed)
      - ``tx_fec_modes``, ``tx_overhead``, and the ``sof`` check of every
-       ``tx_`` test
+       transmit test
    * - Frame search at all 40 positions, lowest position first
      - ``rx_align_offsets``, ``rx_hunt_fake_fas``, ``line_rx/offsets``,
        ``line_rx/false_fas``, ``formal_aligner/frames``,
@@ -92,21 +93,24 @@ is written as ``unit/name``, and a top-level test by its name in
        ``line_rx/slip_delete``
    * - Line rate and gaps (100 ppm fast, clustered, back to back)
      - ``rx_ppm_fast_random``, ``rx_ppm_fast_clustered``,
-       ``rx_ppm_fast_back_to_back``, ``rx_random_init_1`` to ``_3``,
-       ``line_rx/gaps_random``, ``line_rx/gaps_clustered``,
-       ``line_rx/gaps_back_to_back``, ``line_rx/random_mix``
+       ``rx_ppm_fast_back_to_back``, ``rx_random_init_1``,
+       ``rx_random_init_2``, ``rx_random_init_3``, ``line_rx/gaps_random``,
+       ``line_rx/gaps_clustered``, ``line_rx/gaps_back_to_back``,
+       ``line_rx/random_mix``
    * - Stopped line counted as bad frames every 467 cycles
-     - ``rx_stopped_line``, ``line_rx/stopped_line``,
-       ``trail_latch_stopped``
+     - ``rx_stopped_line``, ``review_stopped_line``,
+       ``line_rx/stopped_line``, ``trail_latch_stopped``
    * - Flywheel and frame word counter held across an idle period, whose
        MFAS counts as wrong
-     - ``rx_stop_periods_1`` to ``_4`` in every build. Each stops the
-       line three times for that many frame periods plus a part period and
-       compares every alignment and trail defect edge, the SM slot MFAS and
-       the latched counts with the model. The first stop comes after the
-       last trail slot of a frame, and so do the others with
-       ``+frame_end``. Without it, the others come between the SM slot and
-       the row-3 group
+     - ``rx_stop_periods_1``, ``rx_stop_periods_2``, ``rx_stop_periods_3``
+       and ``rx_stop_periods_4`` in every build. Each stops the line three
+       times for that many idle periods plus a part period and compares every
+       alignment and trail defect edge, the SM slot MFAS and the latched
+       counts with the model. The first stop comes after the last trail slot
+       of a frame, and so do the others with ``+frame_end``. Without it, the
+       others come between the SM slot and the row-3 group, so from two
+       periods on a pass runs in mid-frame and the limitation of the slot
+       order (see :doc:`specification`) applies
    * - dLOF integration, declare and clear
      - ``rx_lof_default``, ``rx_lof_short``, ``line_rx/lof_default``,
        ``line_rx/lof_short``
@@ -118,14 +122,24 @@ is written as ``unit/name``, and a top-level test by its name in
      - ``rx_slip_insert``, ``rx_slip_delete``, ``trail_tim_slip``,
        ``formal_service/stream``, every ``trail_engine`` test (slot sequence
        of the default build)
+   * - Slot order with a pass or tail: groups ahead of passes, trails a pass
+       has started left out of their row
+     - ``review_pass_row3``, ``review_pass_row3_counts``,
+       ``review_pass_collision``, ``formal_service/pass_row1``,
+       ``formal_service/pass_row1_latch``,
+       ``formal_service/pass_row2_latch``, ``formal_service/pass_row3``,
+       ``formal_service/pass_row3_latch``,
+       ``formal_service/pass_row4_latch``, ``formal_service/tail_row2``,
+       ``formal_service/tail_row3``, ``formal_service/random_line``
    * - Receive BIP-8 against frame N-2, near-end counts
      - ``rx_bip``, ``trail_bip``, ``trail_engine/random``
    * - One-second latching, abandoned latching frame, idle pass
      - ``trail_latch_sweep``, ``trail_latch_stopped``, ``rx_stopped_line``,
-       ``review_latch_timer``, ``trail_strobe_in_latch`` (a strobe while a
-       latching frame is served latches the next frame),
-       ``formal_service/idle_abandon``, ``trail_engine/latch``,
-       ``trail_engine/random``
+       ``review_latch_timer``, ``review_realign_latch``,
+       ``review_realign_latch_oof``, ``review_realign_latch_stop``,
+       ``trail_strobe_in_latch`` (a strobe while a latching frame is served
+       latches the next frame), ``formal_service/idle_abandon``,
+       ``trail_engine/latch``, ``trail_engine/random``
    * - FEC accumulators and their latch
      - ``rx_fec``, ``rx_stopped_line``, ``chan_counter_saturation``
        (saturation after a deposit close to the limit)
@@ -134,8 +148,10 @@ is written as ``unit/name``, and a top-level test by its name in
    * - Far-end count from BEI, BIAE counted as 0, PM 1011
      - ``trail_bip``, ``trail_biae``, ``trail_engine/biae``
    * - dBIAE, dBDI and SM dIAE persistence
-     - ``trail_biae``, ``trail_random_1`` to ``_3``, ``trail_engine/biae``,
-       ``trail_engine/stat``, ``trail_engine/random``
+     - ``trail_biae``, ``trail_random_1``, ``trail_random_2``,
+       ``trail_random_3``, ``trail_engine/biae``, ``trail_engine/stat``,
+       ``trail_engine/random``, ``trail_engine/random_2``,
+       ``trail_engine/random_3``
    * - STAT acceptance and STAT defects
      - ``trail_stat_alt``, ``chan_tsf_actions``, ``chan_defect_edges``,
        ``trail_engine/stat``
@@ -164,7 +180,8 @@ is written as ``unit/name``, and a top-level test by its name in
        ``chan_counter_saturation`` (exact counts, then both counters of
        every channel held at 0xFFFF)
    * - Builds without FTFL, APS and GCC
-     - ``chan_smpm_quiet``, ``tx_apb_map`` (smpm_tcm and smpm builds)
+     - ``chan_smpm_quiet``, ``tx_apb_map`` (SM/PM with TCM1-6 and SM/PM-only
+       builds)
    * - SSF, TSF and correlated defects
      - ``chan_tsf_actions``, ``chan_defect_edges``, ``chan_lof_modes``,
        ``chan_lom_modes``, ``chan_server_fail_hold`` (raw defects of every
@@ -176,9 +193,10 @@ is written as ``unit/name``, and a top-level test by its name in
      - ``chan_tcm_remove``
    * - Client signal fail
      - ``chan_plm``, ``chan_lof_modes``, ``chan_tsf_actions``,
-       ``rx_stopped_line``
+       ``rx_stopped_line``, ``review_stopped_line``
    * - Backward information (BEI once, BIAE, BDI)
-     - ``tx_bei`` (also with ``+dense``), ``tx_bdi_biae``
+     - ``tx_bei`` (also with ``+dense``), ``tx_bdi_biae``,
+       ``review_stopped_line``
    * - Backward-report rule at differing receive and transmit rates
      - ``review_bei_rates``, ``review_bei_rates_wide``,
        ``review_bei_rates_dense`` and ``tx_bei``, where the report rule
@@ -192,19 +210,26 @@ is written as ``unit/name``, and a top-level test by its name in
    * - Maintenance signals
      - ``tx_maint``
    * - ODU and OTU overhead insertion, channel insertion enables
-     - ``tx_overhead``, ``tx_overhead_modes``, ``chan_gcc_tx``
+     - ``tx_overhead``, ``tx_overhead_modes``, ``chan_gcc_tx``,
+       ``review_pm_passthrough`` (PM in monitor mode with a client that
+       computes its own PM BIP-8 and PT)
    * - Transmit BIP-8 after PSI insertion
-     - ``tx_loopback``, ``tx_r1_psi``
+     - ``tx_loopback``, ``tx_r1_psi``, ``review_pm_passthrough``
    * - Transmit staging entries refilled after their row
      - ``tx_r1_psi``
    * - Register map, reset values, masks and PSLVERR
      - ``tx_apb_map``, ``chan_smpm_quiet``
    * - Sticky bits, masks and ``irq``
-     - ``chan_irq``, ``review_sticky_race``, ``review_reset_traffic``
+     - ``chan_irq``, ``review_sticky_race``, ``review_reset_traffic``,
+       ``mut_align_sticky`` (``ALIGN_STICKY`` against every change of the
+       alignment status since reset), ``mut_action_sticky`` (the same for
+       ``ACTION_STICKY``), ``mut_defect_sticky`` (PM ``DEFECT_STICKY`` kept
+       through writes to other registers)
    * - Slot-held registers (``TIM_MASK``, ``DEFECT_STICKY``,
        ``DEFECT_MASK``): outcome against a slot, wait bounds, an access in
        the first cycle after reset
-     - ``review_sticky_race``, ``tx_apb_map``, ``review_reset_traffic``
+     - ``review_sticky_race``, ``tx_apb_map``, ``review_reset_traffic``,
+       ``trail_engine/registers``, ``trail_engine/reg_sweep``
    * - Shared RAM arbitration and the clear walk
      - ``tx_apb_map`` (RAM collisions), ``apb_ram_after_reset``,
        ``formal_ram_arb/random``
@@ -217,72 +242,26 @@ is written as ``unit/name``, and a top-level test by its name in
 Design review cases
 -------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - case
-     - tests
-   * - R1
-     - ``tx_r1_psi``
-   * - R2
-     - ``trail_tim_single_error``, ``trail_tti_change``,
-       ``trail_engine/tti_sapi_error``, ``trail_engine/tti_change``
-   * - R3
-     - ``trail_tti_yyyxy``, ``trail_engine/tti_flap``
-   * - R4
-     - ``tx_latency_0`` to ``tx_latency_15``, ``rx_ppm_fast_back_to_back``,
-       ``rx_ppm_fast_clustered``, the latency assertions of ``tb_top``
-   * - R5
-     - ``trail_latch_sweep``, ``trail_latch_stopped``, ``rx_stopped_line``
-   * - R6
-     - ``chan_lof_modes``, ``chan_lom_modes``
-   * - R7
-     - ``make synth`` (not a simulation test)
-   * - R8
-     - ``apb_ram_after_reset``
-   * - S1
-     - ``rx_stopped_line``, ``line_rx/stopped_line``
-   * - S2
-     - ``tx_maint``
-   * - S3
-     - ``rx_slip_insert``, ``rx_slip_delete``, ``trail_tim_slip``,
-       ``formal_service/idle_abandon``, ``trail_engine/latch``, and the
-       service proof of ``make formal``
-   * - S4
-     - ``tx_overhead_modes`` in part, because PM is left in monitor mode
-       only when its seed draws it (see known gaps)
-   * - S5
-     - ``tx_bei`` (both variants)
-   * - S6
-     - The ``line_tx`` monitor of every ``tx_`` test checks ``sof``, and
-       ``tx_fec_modes`` checks the FEC area. The neighbours themselves are
-       outside the block.
-   * - A1
-     - ``review_sticky_race`` (default and SM/PM builds)
-   * - A2
-     - ``review_pass_row3``, ``review_pass_row3_counts`` (default build)
-   * - A3
-     - ``review_reset_traffic`` (three builds)
-
-The three tests of the area rework work as follows.
+The tests that cover each case of the design review, with their builds and
+what they check, are listed in :doc:`design_review`. The three tests written
+for the area rework work as follows.
 
 * ``review_sticky_race`` runs the line at full rate, so that a trail's slot
   comes exactly 408 cycles after its last one. SM changes dIAE or dBDI in
-  chosen frames, and PM and the TCM level (one per seed) change dLCK or dAIS
-  through STAT with a persistence of one frame. A sticky clear (of every bit,
-  or of every bit but the slot's own), a ``DEFECT_MASK`` write and a
+  chosen frames, and PM and one TCM level (chosen by the seed) change dLCK or
+  dAIS through STAT with a persistence of one frame. A sticky clear (of every
+  bit, or of every bit but the slot's own), a ``DEFECT_MASK`` write and a
   ``TIM_MASK`` write each start at every cycle from 8 cycles before the
-  slot's first cycle to 5 cycles after its last. The test takes the outcome of a clear from the cycles seen at the
-  ports: a clear whose PREADY comes no later than the cycle in which the raw
-  status changes was committed before the slot read its row, so the slot's
-  bit reads 1, and a later one clears it. The model then gives the expected
-  ``DEFECT_STICKY``, ``DEFECT_MASK``, ``TIM_MASK``, ``IRQ_SUMMARY``,
-  ``DEFECT_STATUS`` and ``irq``, and a write after the slot that clears the
-  last enabled bit must drop ``irq`` in the cycle after its PREADY. The test
-  also fails if the slot-held request
-  was not raised in every cycle from 2 before the slot's first cycle to 2
-  after its last.
+  slot's first cycle to 5 cycles after its last. The test takes the outcome
+  of a clear from the cycles seen at the ports: a clear whose PREADY comes no
+  later than the cycle in which the raw status changes was committed before
+  the slot read its row, so the slot's bit reads 1, and a later one clears
+  it. The model then gives the expected ``DEFECT_STICKY``, ``DEFECT_MASK``,
+  ``TIM_MASK``, ``IRQ_SUMMARY``, ``DEFECT_STATUS`` and ``irq``, and a write
+  after the slot that clears the last enabled bit must drop ``irq`` in the
+  cycle after its PREADY. The test also fails if a clear of every bit, a
+  mask write or a TIM-mask write was not raised as a slot-held request in
+  every cycle from 2 before the slot's first cycle to 2 after its last.
 * ``review_pass_row3`` holds each frame after its row-1 group, one word every
   466 cycles, and releases it at full rate so that row 3's word 0 arrives
   from 8 cycles before to 72 cycles after the pass is due, once with a
@@ -296,10 +275,11 @@ The three tests of the area rework work as follows.
   the slot order of :doc:`specification` to predict them.
 * ``review_reset_traffic`` resets the block three times and starts the line
   at full rate, with BDI set and BIP errors, in the first cycle after reset.
-  The strobe and a ``DEFECT_MASK`` write come in that cycle too, so the
-  first served frame latches and the write waits for the counter-RAM walk.
-  Every defect edge, three latches and the sticky bits are compared with
-  the model.
+  The strobe comes in that cycle too, so the first served frame latches,
+  and so does an access that waits for the counter-RAM walk: a
+  ``DEFECT_MASK`` write, a ``TIM_MASK`` read and a ``NEAR_END_COUNT`` read in
+  the three rounds. Every defect edge, three latches and the sticky bits are
+  compared with the model.
 
 Backward-report rule
 --------------------
@@ -310,10 +290,11 @@ is fed with the receive model's near-end count for every trail slot with
 overhead of a terminated level, and it predicts the BEI nibble of every level
 that each compared transmit frame sources.
 
-The specification places a report inside its trail slot and a take between
-the response to the row's word 0 and the end of the transmit pipeline, but it
-fixes neither cycle. Each report therefore gets a window from its slot start
-to ``TRAIL_SLOT_CYCLES`` + 2 cycles later, and each take a window from L to
+The specification places a report in the second cycle of its trail slot and
+a take at the insertion of the level's byte, somewhere between the response
+to the row's word 0 and the end of the transmit pipeline. The model does not
+use the report cycle. Each report gets a window from its slot start to
+``TRAIL_SLOT_CYCLES`` + 2 cycles later, and each take a window from L to
 L + D cycles after the request of the row's word 0. Where the two overlap,
 both orders are followed, and the byte seen on the line keeps the orders that
 give it. Everywhere else the prediction is a single value. A report of a frame
@@ -327,7 +308,9 @@ The cover points are ``cover property`` statements in
 ``dv/tb/bdo_cover.sv``, bound into the design under ``tb_top``. Their names
 are listed in ``dv/coverage/cover_points.txt``, and ``make coverage`` fails if
 one of them is never hit by the top-level tests of all three builds together,
-unless ``dv/coverage/exclusions.tsv`` excludes it with a reason.
+unless ``dv/coverage/exclusions.tsv`` excludes it with a reason. The names in
+the table are relative to the bound instance ``u_cover`` of ``bdo_top``,
+except where a path is given. Every cover point of the file is in the table.
 
 .. list-table::
    :header-rows: 1
@@ -335,20 +318,26 @@ unless ``dv/coverage/exclusions.tsv`` excludes it with a reason.
 
    * - cover point
      - event
-   * - ``c_<defect>_declared``, ``c_<defect>_cleared``
-     - A rising and a falling edge of each raw defect: OOF, dLOF, OOM, dLOM,
-       dPLM, SM dTIM, dBDI, dIAE and dBIAE, PM dTIM, dBDI, dLCK, dOCI and
-       dAIS, and for any TCM level dTIM, dBDI, dIAE, dBIAE, dLCK, dOCI, dAIS
-       and dLTC
+   * - ``c_oof``, ``c_lof``, ``c_oom``, ``c_lom``, ``c_plm``, ``c_sm_tim``,
+       ``c_sm_bdi``, ``c_sm_iae``, ``c_sm_biae``, ``c_pm_tim``,
+       ``c_pm_bdi``, ``c_pm_lck``, ``c_pm_oci``, ``c_pm_ais``, each with
+       ``_declared`` and ``_cleared``
+     - A rising and a falling edge of the raw defect or alignment state
+   * - ``c_tcm_tim``, ``c_tcm_bdi``, ``c_tcm_iae``, ``c_tcm_biae``,
+       ``c_tcm_lck``, ``c_tcm_oci``, ``c_tcm_ais``, ``c_tcm_ltc``, each with
+       ``_declared`` and ``_cleared``
+     - A rising and a falling edge of the raw defect on any TCM level
    * - ``c_lof_masks_defect``, ``c_lom_masks_defect``
      - A raw defect held and hidden in the correlated set by dLOF without
        dLOM, and by dLOM without dLOF
    * - ``c_sm_tim_masks_bdi``, ``c_pm_ais_masks_tim``
      - A level's own defect masks its dBDI or dTIM
-   * - ``c_client_ais_*``, ``c_client_signal_fail_*``, ``c_tcm_removed``
+   * - ``c_client_ais_declared``, ``c_client_ais_cleared``,
+       ``c_client_signal_fail_declared``, ``c_client_signal_fail_cleared``,
+       ``c_tcm_removed``
      - aAIS and client signal fail raised and cleared, a TCM level removed
    * - ``g_slot[i].c_overhead``
-     - A slot with overhead for each slot id ``i`` of ``slot_id_e``
+     - A slot with overhead for each slot id ``i`` (0 to 12) of ``slot_id_e``
    * - ``g_slot[i].g_trail.c_latch_overhead``
      - A latching trail slot with overhead, for each trail slot id
    * - ``g_slot[i].g_trail.c_latch_without_overhead``
@@ -362,7 +351,7 @@ unless ``dv/coverage/exclusions.tsv`` excludes it with a reason.
    * - ``c_pt_change``, ``c_ftfl_change``, ``g_aps[l].c_change``
      - Channel events, APS/PCC for each level ``l`` (0 to 7)
    * - ``g_gcc[c].c_overflow``, ``g_gcc[c].c_underrun``
-     - Overflow and underrun of each GCC channel
+     - Overflow and underrun of each GCC channel ``c`` (0 to 2)
    * - ``c_maint_ais``, ``c_maint_lck``, ``c_maint_oci``
      - Each maintenance signal on ``line_tx``
    * - ``c_maint_with_pm_terminated``
@@ -375,42 +364,39 @@ unless ``dv/coverage/exclusions.tsv`` excludes it with a reason.
      - ``irq`` raised and cleared
    * - ``u_line_rx.u_cover.g_offset[p].c_in_frame``
      - IF entered with the frame at each window offset ``p`` (0 to 39)
-   * - ``u_line_rx.u_cover.c_candidate_rejected``, ``c_in_frame_lost``
+   * - ``u_line_rx.u_cover.c_candidate_rejected``,
+       ``u_line_rx.u_cover.c_in_frame_lost``
      - A candidate not confirmed, and OOF entered from IF
-   * - ``u_line_rx.u_cover.c_stopped_frame``, ``c_stopped_frame_in_frame``
+   * - ``u_line_rx.u_cover.c_stopped_frame``,
+       ``u_line_rx.u_cover.c_stopped_frame_in_frame``
      - A stopped-line frame, also while IF
    * - ``u_oh_extract.u_cover.c_tail``
      - The remaining trail slots of an abandoned latching frame
-   * - ``u_oh_extract.u_cover.c_pass_latch``, ``c_pass_plain``
+   * - ``u_oh_extract.u_cover.c_pass_latch``,
+       ``u_oh_extract.u_cover.c_pass_plain``
      - An idle pass that latches and one that does not
    * - ``u_oh_extract.u_cover.c_strobe_while_latching``
      - A strobe that arrives while a latching frame is being served
-   * - ``u_*_fifo.u_cover.c_full``, ``c_drained``, ``c_push_pop``
+   * - ``u_oh_channels.g_gcc.g_channel[c].u_rx_fifo.u_cover`` and
+       ``u_tx_fifo.u_cover``: ``c_full``, ``c_drained``, ``c_push_pop``
      - Each of the six GCC FIFOs full, emptied, and pushed and popped in one
        cycle
-   * - ``u_tx_fifo.u_cover.g_pair.c_pop_two``
+   * - ``u_oh_channels.g_gcc.g_channel[c].u_tx_fifo.u_cover.g_pair.c_pop_two``
      - Two bytes popped at once from each transmit FIFO
-   * - ``u_regs.u_cover.c_pslverr_*``
+   * - ``u_regs.u_cover.c_pslverr_ram_window``,
+       ``u_regs.u_cover.c_pslverr_counter``,
+       ``u_regs.u_cover.c_pslverr_register_read``,
+       ``u_regs.u_cover.c_pslverr_register_write``
      - PSLVERR for a missing RAM macro, a counter of a missing trail, a
        register read and a register write
 
 Coverage
 --------
 
-``make coverage`` builds the testbenches of ``make test`` once more (three unit
-testbenches, three formal harnesses and the top-level testbench in three
-builds) with Verilator line and user coverage (``--coverage-line
---coverage-user --coverage-per-instance``), runs every test of their lists
-with its own data file, merges the files of the passing
-tests and reports per file of ``rtl/*.sv``. The models in ``rtl/models`` and
-the testbench are not counted. The goal is 90% of lines and 90% of branches,
-and the target fails below it, when a test fails, when a planned cover point
-is not hit, or when an exclusion no longer matches the source. A test listed
-in ``dv/tests/known_failures.txt`` fails it too, because its data is missing.
 ``make coverage`` ties the tests of ``make test`` to the code. The
-testbenches (two unit testbenches, three formal harnesses and the top-level
-testbench in three builds) are built with Verilator line and user coverage
-(``--coverage-line --coverage-user --coverage-per-instance``) by
+testbenches (three unit testbenches, three formal harnesses and the
+top-level testbench in three builds) are built with Verilator line and user
+coverage (``--coverage-line --coverage-user --coverage-per-instance``) by
 ``scripts/run_tests.sh -c``, which gives every test its own data file. The
 files of the passing tests are merged, and the report gives lines and branches
 per file of ``rtl/*.sv``. The models in ``rtl/models`` and the testbench are
@@ -436,19 +422,8 @@ these cases:
   not planned.
 
 A listed known failure does not fail the target, but its data is left out
-and the report names it.
-
-The last ``make coverage`` passed with 178 tests, the nine known failures
-left out, 100% of lines (1,691), 100% of branches (590) and all 185 cover
-points, none excluded. It took 38 minutes (43 CPU minutes) on the 8-core
-machine while other jobs kept its load average between 20 and 40. The
-longest test was ``chan_counter_saturation`` at 18 minutes, then
-``rx_lom_default`` and ``rx_lof_default`` at 11 minutes each. Read from that
-run's data (``COVERAGE_RUN``), the target took 12 seconds. On the same loaded
-machine ``make formal`` took 4 minutes (2.5 CPU minutes) and ``make mutants``
-87 minutes (92 CPU minutes), and lint and elaboration took seconds. The CPU
-minutes of the whole CI run, about 140, come to about 70 minutes on a 2-core
-machine, which we estimate from these figures but have not run.
+and the report names it. The list is empty at present. The figures of the
+last run are in the results table of the README.
 
 Verilator places one counter on every basic block. We count from these
 counters as follows.
@@ -466,18 +441,16 @@ toggle coverage is not collected.
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per source
 range or cover point with its reason. A cover-point row has ``cover`` in the
 file column, the point's name as its first text and ``-`` as its last. No
-cover point is excluded at present. Source ranges are of five kinds:
+cover point is excluded at present. Source ranges are of four kinds:
 
 * the assertion section at the end of each module, inside ``ifndef
   SYNTHESIS``;
 * constant functions that only compute a localparam;
 * functions whose arms leave by ``return``, which Verilator 5.052 does not
-  count (a function run every cycle reads zero);
+  count (a function run every cycle reads zero), eight functions and one
+  ``return`` line;
 * the ``default`` arm of the APB state machine, which only catches unused
-  state encodings;
-* the saturation arm of the STAT repeat count in the trail engine. The count
-  is stored only while it is below ``stat_persist`` (at most 14) and is
-  cleared when the candidate is accepted, so it never holds all ones.
+  state encodings.
 
 A range names its first and last line by their text, so that it follows the
 source when lines move, and the report fails when the text is gone.
@@ -485,38 +458,39 @@ source when lines move, and the report fails when the text is gone.
 Known gaps
 ----------
 
-The cover points that were missed before are now hit at the top level: an
-abandoned latching frame (``review_latch_timer`` and
-``review_realign_latch_stop``), a strobe while a latching frame is served
-(``trail_strobe_in_latch``), raw defects held under dLOF and under dLOM
-(``chan_server_fail_hold``) and a push and pop in one cycle on each transmit
-GCC FIFO (``chan_gcc_push_pop``). The following stay open.
-
-* A stop in the middle of a frame, before its row-3 group, that holds the
-  frame past the 1,024-cycle timer makes the design run a pass there and then
-  leave the frame's later trail slots unserved, so PM and TCM1-3 miss one
-  frame of persistence and the design's assertion ``a_trail_every_frame``
-  fails. The specification lets only an abandoned latching frame skip its
-  later rows, and the model serves them. ``rx_stop_periods_2`` to ``_4``
-  (without ``+frame_end``) fail for this in every build and are listed in
-  ``dv/tests/known_failures.txt``. The ``+frame_end`` variants and
-  ``rx_stop_periods_1``, whose stops leave no trail slot behind the timer,
-  pass and show that the flywheel MFAS and frame word counter hold.
-* The STAT repeat count of the trail engine cannot saturate (see the
-  exclusions), so its saturation arm is excluded rather than reached.
+* The slot order leaves a trail out of its row's group when a pass started
+  its slot earlier in the frame, which happens when the line stops in
+  mid-frame past the 1,024-cycle timer and resumes in frame. The
+  specification states this as a limitation of the release, and the model
+  follows it, so ``rx_stop_periods_2``, ``rx_stop_periods_3`` and
+  ``rx_stop_periods_4`` (without ``+frame_end``) and
+  ``review_pass_row3_counts`` expect those trails to lose one frame of
+  overhead. No test expects the trails to be served.
+* The saturation arm of the STAT repeat count in the trail engine is never
+  reached. The count is stored only while it is below ``stat_persist``, which
+  is at most 15, and is cleared when the candidate is accepted, so it never
+  holds all ones. The arm is not excluded, so it stays uncovered.
 * The FEC accumulators reach saturation only from a deposit of 0xFFFFFFC0
   (``chan_counter_saturation``), because 2^32 events cannot be simulated. The
   GCC counters are driven the whole way, which makes that test about 13
   million cycles long.
 * The report-rule model accepts either order of a report and a take whose
-  windows overlap, so the exact cycle of each is not checked. How a BIAE
-  indication interacts with an unsent report is not stated in the
-  specification, and ``tx_bdi_biae`` checks BIAE and BDI against fixed values
-  only.
-* Case S4 is checked only when the seed of ``tx_overhead_modes`` leaves PM in
-  monitor mode. We found no listed test whose client computes its own PM
-  BIP-8 and PSI with PM in monitor mode, which is the case the review
-  describes.
+  windows overlap, so the exact cycle of each is not checked.
+  ``tx_bdi_biae`` checks BIAE and BDI against fixed values only, so the
+  specification's rule that a byte sent with BIAE takes and loses the unsent
+  count is not checked by any test.
+* ``apb_ram_after_reset`` runs in the default and SM/PM-only builds, whose
+  clear walk takes 128 cycles. The 512-cycle walk of the SM/PM with TCM1-6
+  build and its wait bound are not exercised by a RAM-window access after
+  reset.
+* ``review_sticky_race`` checks the read-back of a ``TIM_MASK`` write across
+  the slot but not its effect on dTIM, which only
+  ``trail_engine/reg_sweep`` checks.
+* ``trail_latch_stopped`` stops the line for a few thousand cycles. The 2 s
+  stop of design review case R5 is not simulated.
+* The cover run of the slot-service proof (``make formal``) does not reach a
+  pass, which needs 1,024 idle cycles. Pass followed by group is shown by the
+  ``formal_service`` sweeps in simulation.
 * Function arms that end in ``return`` are not counted by Verilator 5.052, so
-  the eight functions excluded for that reason are measured only through
-  their callers.
+  the functions excluded for that reason are measured only through their
+  callers.
