@@ -6,9 +6,12 @@ directions of one client port. This document states every rule that the RTL
 and the reference model follow. The overhead byte map, the TTI layout, the
 BEI/BIAE table, the STAT codes, the FTFL layout, the payload types and the
 declare and clear criteria come from the reference document "OTN Overhead
-Bytes". G.709 supplies the frame geometry, the scrambler and the BIP scope, and
-G.798 fills in what the document leaves open. Where a rule below settles a
-point that neither states, it says so.
+Bytes": the byte map and the TTI layout from its "Basic OTN Frame Structure"
+section, the payload types from "Payload Types", and the BEI/BIAE table, the
+STAT codes, the FTFL layout (ODU-FTFL) and the defect criteria from "Errors
+and Alarms". G.709 supplies the frame geometry, the scrambler and the BIP
+scope, and G.798 fills in what the document leaves open. Where a rule below
+settles a point that neither states, it says so.
 
 What is seen at the ports and in the registers is given in
 :doc:`interface`.
@@ -810,11 +813,8 @@ client input words are ignored, ``gcc_rx`` and ``line_tx`` are not valid,
 ``gcc_tx_ready`` is low, ``client_tx_req`` is not issued and APB returns
 PREADY low.
 
-* Registers return to their reset values, and every FIFO, FEC counter and
-  latched FEC value is cleared.
-* The receiver starts in OOF and OOM with dLOF and dLOM clear, the accepted
-  PT is 0x07, and every trail has its reset state, with accepted STAT 001 and
-  no defect.
-* The counter RAM walk clears every trail counter and state row in the first
-  64 cycles, and the byte RAM clear walk zeros the shared RAM (above).
-* The transmit frame and MFAS counters start at word 0 and MFAS 0.
+Registers return to their reset values, and every FIFO, FEC counter and
+latched FEC value is cleared. The receiver starts in OOF and OOM with dLOF and
+dLOM clear, and every other defect is clear. The counter RAM walk and the byte
+RAM clear walk (above) then bring the trail state, the trail counters and the
+shared RAM to their reset contents.
