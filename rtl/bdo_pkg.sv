@@ -273,7 +273,7 @@ package bdo_pkg;
     logic lom;
   } rx_align_t;
 
-  // Service slots run in the row groups, four cycles each
+  // Service slots in row-group order
   typedef enum logic [3:0] {
     SLOT_SM    = 4'd0,
     SLOT_GCC0  = 4'd1,
