@@ -122,10 +122,10 @@ First review
      - All macros are cleared in parallel, one word per cycle (now 128 cycles,
        or 512 in the SM/PM build with TCM1-6, whose last region is a 512x8
        macro), and the bound after reset is the clear plus the normal wait.
-     - ``apb_ram_after_reset`` (default and SM/PM only): a RAM-window read in
-       the first cycle after reset, three times. Both builds have the
-       128-cycle walk. No test makes this access in the SM/PM with TCM1-6
-       build, whose walk takes 512 cycles.
+     - ``apb_ram_after_reset`` (all three builds): a RAM-window read in the
+       first cycle after reset, three times. It waits for the 128-cycle walk
+       in the default and SM/PM-only builds and for the 512-cycle walk in
+       the SM/PM build with TCM1-6.
    * - S1
      - high
      - With the line stopped no frame boundary comes, so OOF and dLOF were

@@ -479,10 +479,6 @@ Known gaps
   ``tx_bdi_biae`` checks BIAE and BDI against fixed values only, so the
   specification's rule that a byte sent with BIAE takes and loses the unsent
   count is not checked by any test.
-* ``apb_ram_after_reset`` runs in the default and SM/PM-only builds, whose
-  clear walk takes 128 cycles. The 512-cycle walk of the SM/PM with TCM1-6
-  build and its wait bound are not exercised by a RAM-window access after
-  reset.
 * ``review_sticky_race`` checks the read-back of a ``TIM_MASK`` write across
   the slot but not its effect on dTIM, which only
   ``trail_engine/reg_sweep`` checks.
