@@ -1,6 +1,19 @@
 #ifndef BDO_REGS_H
 #define BDO_REGS_H
 
+#include <stdint.h>
+
+/* FIELD ACCESS */
+static inline uint32_t bdo_field_get(uint32_t word, uint32_t mask, unsigned shift)
+{
+  return (word & mask) >> shift;
+}
+
+static inline uint32_t bdo_field_set(uint32_t word, uint32_t mask, unsigned shift, uint32_t value)
+{
+  return (word & ~mask) | ((value << shift) & mask);
+}
+
 /* IDENTIFICATION */
 #define BDO_REG_ID                      0x0000u
 #define BDO_ID_MINOR_SHIFT              0u
@@ -20,6 +33,9 @@
 #define BDO_BUILD_APS_MASK              0x00000020u
 #define BDO_BUILD_GCC_SHIFT             6u
 #define BDO_BUILD_GCC_MASK              0x00000040u
+#define BDO_BUILD_DEFAULT               0x00000076u
+#define BDO_BUILD_SMPM_TCM              0x00000006u
+#define BDO_BUILD_SMPM                  0x00000000u
 
 /* CONFIGURATION */
 #define BDO_REG_ALIGN_CTRL              0x0100u
@@ -105,7 +121,7 @@
 #define BDO_TRAIL_CTRL_TX_STAT_MASK     0x00007000u
 #define BDO_TRAIL_CTRL_RESET            0x00001000u
 
-/* Slot-held: an access completes once the trail engine has committed it */
+/* Slot-held: kept by the trail engine, which serves each access in a free cycle */
 #define BDO_REG_TIM_MASK(trail)         (0x0240u + 4u * (unsigned)(trail))
 #define BDO_TIM_MASK_SAPI_SHIFT         0u
 #define BDO_TIM_MASK_SAPI_MASK          0x00000001u
@@ -118,6 +134,7 @@
 #define BDO_MODE_OFF                    0u
 #define BDO_MODE_MONITOR                1u
 #define BDO_MODE_TERMINATE              2u
+/* Mode 3 is reserved and acts as monitor */
 
 #define BDO_STAT_LTC                    0u
 #define BDO_STAT_NORMAL                 1u
@@ -127,6 +144,7 @@
 #define BDO_STAT_AIS                    7u
 
 /* STATUS */
+/* ALIGN and ACTION bits are shared by the status, sticky and mask registers */
 #define BDO_REG_ALIGN_STATUS            0x0300u
 #define BDO_ALIGN_OOF_SHIFT             0u
 #define BDO_ALIGN_OOF_MASK              0x00000001u
@@ -142,6 +160,7 @@
 #define BDO_ACTION_AIS_MASK             0x00000001u
 #define BDO_ACTION_SIGNAL_FAIL_SHIFT    1u
 #define BDO_ACTION_SIGNAL_FAIL_MASK     0x00000002u
+/* TCM_REMOVE bit 8 + n - 1 is TCMn */
 #define BDO_ACTION_TCM_REMOVE_SHIFT     8u
 #define BDO_ACTION_TCM_REMOVE_MASK      0x00003F00u
 
@@ -159,7 +178,10 @@
 
 /* APS level: 0 ODU path, 1 to 6 TCM1 to TCM6, 7 ODU SNC/I */
 #define BDO_APS_LEVELS                  8u
+/* APS_STATUS and APS_TX_VALUE hold column 5 in [31:24] down to column 8 in [7:0] */
 #define BDO_REG_APS_STATUS(level)       (0x0320u + 4u * (unsigned)(level))
+#define BDO_APS_STATUS_SHIFT            0u
+#define BDO_APS_STATUS_MASK             0xFFFFFFFFu
 
 #define BDO_GCC_CHANNELS                3u
 #define BDO_REG_GCC_STATUS(channel)     (0x0340u + 4u * (unsigned)(channel))
@@ -225,9 +247,13 @@
 #define BDO_EVENT_COUNTERS_LATCHED_MASK 0x00000004u
 
 #define BDO_REG_IRQ_SUMMARY             0x0600u
+#define BDO_IRQ_SUMMARY_ALIGN_SHIFT     0u
 #define BDO_IRQ_SUMMARY_ALIGN_MASK      0x00000001u
+#define BDO_IRQ_SUMMARY_ACTION_SHIFT    1u
 #define BDO_IRQ_SUMMARY_ACTION_MASK     0x00000002u
+#define BDO_IRQ_SUMMARY_CHAN_SHIFT      2u
 #define BDO_IRQ_SUMMARY_CHAN_MASK       0x00000004u
+#define BDO_IRQ_SUMMARY_EVENT_SHIFT     3u
 #define BDO_IRQ_SUMMARY_EVENT_MASK      0x00000008u
 #define BDO_IRQ_SUMMARY_DEFECT_SHIFT    8u
 #define BDO_IRQ_SUMMARY_DEFECT_MASK     0x0000FF00u
@@ -238,6 +264,7 @@
 
 #define BDO_REG_NEAR_END_COUNT(trail)   (0x0800u + 8u * (unsigned)(trail))
 #define BDO_REG_FAR_END_COUNT(trail)    (0x0804u + 8u * (unsigned)(trail))
+#define BDO_COUNT_SHIFT                 0u
 #define BDO_COUNT_MASK                  0x01FFFFFFu
 
 /* RAM WINDOW (byte b of the shared RAM at BDO_RAM_WINDOW + b, little-endian words) */
