@@ -108,6 +108,15 @@ class bdo_trail_model extends bdo_rx_model;
   int          swaps[MAX_TRAILS];
   int          multiframes_closed[MAX_TRAILS];
 
+  // Compare of the latest slot, kept so that a TIM_MASK write committed
+  // before that slot read its row can still be applied to it
+  bit          slot_compared[MAX_TRAILS];
+  bit          slot_closed[MAX_TRAILS];
+  logic [7:0]  slot_received[MAX_TRAILS];
+  logic [7:0]  slot_accepted[MAX_TRAILS];
+  logic [1:0]  slot_flags_before[MAX_TRAILS];  // {accepted, received} mismatch
+  logic [1:0]  slot_flags_after[MAX_TRAILS];
+
   // STICKY BITS AND INTERRUPT SUMMARY
   // A raw defect sets its sticky bit on every change, in the trail's slot.
   logic [7:0]  sticky[MAX_TRAILS];
@@ -312,6 +321,7 @@ class bdo_trail_model extends bdo_rx_model;
     bit             fail_before = signal_fail_condition();
     bit             ais_before = ais_condition();
 
+    slot_compared[t] = 1'b0;
     if (trail_mode[t] == MODE_OFF) begin
       trail_defects_t held = raw[t];
       clear_trail(t);
@@ -400,6 +410,12 @@ class bdo_trail_model extends bdo_rx_model;
       tti_missing[t] = 1'b1;
     last_index[t] = index;
 
+    slot_compared[t] = current.accept;
+    slot_closed[t] = index == TTI_BYTES - 1;
+    slot_received[t] = received;
+    slot_accepted[t] = accepted_bank[t][index];
+    slot_flags_before[t] = {accepted_mismatch[t], received_mismatch[t]};
+
     if (!current.accept) tti_missing[t] = 1'b1;
     else begin
       logic [7:0] previous = just_swapped[t] ? accepted_bank[t][index] : received_bank[t][index];
@@ -410,6 +426,7 @@ class bdo_trail_model extends bdo_rx_model;
         accepted_mismatch[t] = 1'b1;
       received_bank[t][index] = received;
     end
+    slot_flags_after[t] = {accepted_mismatch[t], received_mismatch[t]};
 
     if (index != TTI_BYTES - 1) return;
     multiframes_closed[t]++;
@@ -430,6 +447,23 @@ class bdo_trail_model extends bdo_rx_model;
       tim = accepted_mismatch[t];
     end
     clear_tti_flags(t);
+  endfunction
+
+  // A TIM_MASK write that the design committed before the trail's latest slot
+  // read its row. The model served that slot at the row's word 0, so the
+  // slot's compare is made again with the new mask. Returns 0 when that slot
+  // closed a multiframe whose outcome the new mask would have changed.
+  function bit tim_mask_in_last_slot(input int t, input logic [2:0] value);
+    int         index = last_index[t];
+    logic [1:0] flags = slot_flags_before[t];
+    tim_mask[t] = value;
+    if (!slot_compared[t] || index < 0) return 1'b1;
+    if (compared(t, index) && slot_received[t] != expected_tti[t][index]) flags[0] = 1'b1;
+    if (compared(t, index) && slot_accepted[t] != expected_tti[t][index]) flags[1] = 1'b1;
+    if (slot_closed[t]) return flags == slot_flags_after[t];
+    received_mismatch[t] = flags[0];
+    accepted_mismatch[t] = flags[1];
+    return 1'b1;
   endfunction
 
   // INTERRUPT SUMMARY
