@@ -1,4 +1,4 @@
-// Slot-held register writes swept across a trail slot that changes a defect
+// Slot-held register writes swept across a trail slot, against sticky bits, irq and dTIM
 typedef enum int {
   RACE_CLEAR_ALL,  // W1C of every sticky bit, the slot's own bit included
   RACE_CLEAR_OTHERS,  // W1C of every bit but the one the slot sets
@@ -7,6 +7,11 @@ typedef enum int {
 } race_op_e;
 
 localparam int RACE_OPS = 4;
+
+typedef struct {
+  longint cycle;
+  bit     value;
+} irq_edge_t;
 
 function automatic string race_op_name(input race_op_e op);
   case (op)
@@ -24,12 +29,15 @@ class review_sticky_race extends trail_test_base;
   localparam int REQUEST_LAST = TRAIL_SLOT_CYCLES + 1;
   localparam longint FULL_RATE_FRAME = FRAME_WORDS;  // cycles per frame with no gaps
   localparam longint SLOT_DONE_CYCLES = TRAIL_SLOT_CYCLES + 8;
+  localparam int ROW_READ_CYCLE = 2;  // slot cycle that reads the configuration row
+  localparam int WRITE_BACK_CYCLE = 9;  // slot cycle that writes it back
 
   // FAR-END SCHEDULE OF THE TRAIL UNDER TEST
   // SM runs a ten-frame cycle of its IAE and BDI bits, PM and TCM a three-frame
   // STAT cycle (LCK, AIS, normal) accepted after one frame. Trial phases are
   // the frames whose slot changes exactly one defect.
   int             under_test = -1;
+  bit             cycling;
   int             period;
   int             phase_counter;
   int             phase_of_mfas                              [MF_FRAMES];
@@ -43,7 +51,13 @@ class review_sticky_race extends trail_test_base;
   trail_defects_t raw_seen;
   longint         ready_cycle;
   longint         request_cycle;
-  longint         irq_fall;
+  irq_edge_t      irq_edges                                  [$];
+
+  // TIM MASK SWEEP
+  // The expected TTI differs from the received one in byte tim_index only,
+  // so that byte alone decides dTIM at each multiframe end.
+  int             tim_index;
+  int             tim_field;
 
   // RESULTS
   int             trials;
@@ -51,12 +65,18 @@ class review_sticky_race extends trail_test_base;
   int             clears_after;
   int             others_cleared;
   int             wait_max;
-  int             irq_falls_checked;
+  int             irq_edges_checked;
+  int             irq_rises_checked;
+  int             tim_trials;
+  int             tim_in_slot;
+  int             tim_next_slot;
+  int             tim_changes;
   bit             request_offsets                            [MAX_TRAILS][RACE_OPS][int];
+  bit             tim_request_offsets                        [MAX_TRAILS][int];
 
   function new(input string name, input virtual bdo_tb_if vif, input bdo_cfg_t cfg);
     super.new(name, vif, cfg);
-    watchdog_cycles = 1_500_000;
+    watchdog_cycles = 4_000_000;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     foreach (slot_start[t]) slot_start[t] = -1;
     foreach (phase_cycle[m]) phase_cycle[m] = -1;
@@ -105,7 +125,7 @@ class review_sticky_race extends trail_test_base;
       if (vif.apb_req.psel && vif.apb_req.penable && vif.apb_rsp.pready) ready_cycle = env.cycle;
       if (vif.trail_reg_req.valid && !request_valid) request_cycle = env.cycle;
       request_valid = vif.trail_reg_req.valid;
-      if (irq_seen && !vif.irq) irq_fall = env.cycle;
+      if (vif.irq !== irq_seen) irq_edges.push_back('{cycle: env.cycle, value: vif.irq});
       irq_seen = vif.irq;
     end
   endtask
@@ -121,7 +141,7 @@ class review_sticky_race extends trail_test_base;
   // Sets the frame built next, whose MFAS is far_end.mfas
   function void apply_phase();
     int phase;
-    if (under_test < 0) return;
+    if (under_test < 0 || !cycling) return;
     phase = phase_counter % period;
     phase_counter++;
     phase_of_mfas[env.far_end.mfas] = phase;
@@ -150,10 +170,12 @@ class review_sticky_race extends trail_test_base;
     phase_counter = 0;
     raw_seen = vif.status.raw[t];
     under_test = t;
+    cycling = 1'b1;
   endfunction
 
+  // The far end stops changing defects, and the monitor keeps watching
   function void release_trail(input int t);
-    under_test = -1;
+    cycling = 1'b0;
     env.far_end.sm_iae = 1'b0;
     env.far_end.bdi[t] = 1'b0;
     env.far_end.stat[t] = STAT_NORMAL;
@@ -219,6 +241,52 @@ class review_sticky_race extends trail_test_base;
                          trail_name(t), value, model.raw[t], model.correlated(t)));
   endtask
 
+  // IRQ EDGES
+  // Expected edges are built from the summary after each commit: a register
+  // write moves irq in the cycle after its PREADY, and a slot in the cycle
+  // after its status change, because the summary flop and the raw defect
+  // flops load at the same write-back.
+  function void add_level(inout irq_edge_t edges[$], inout bit level, input longint cycle,
+                          input bit value);
+    if (value != level) edges.push_back('{cycle: cycle, value: value});
+    level = value;
+  endfunction
+
+  function bit other_trails_summary(input int t);
+    logic [MAX_TRAILS-1:0] summary = model.defect_summary();
+    summary[t] = 1'b0;
+    return summary != '0;
+  endfunction
+
+  function string edge_list(input irq_edge_t edges[$], input longint base);
+    string text = "";
+    foreach (edges[i])
+      text = {text, $sformatf(" %s at %0d", edges[i].value ? "rise" : "fall", edges[i].cycle - base)};
+    return text == "" ? " none" : text;
+  endfunction
+
+  // Edges seen since irq_edges was emptied, cycles printed from base
+  function void check_irq_edges(input irq_edge_t expected[$], input longint base,
+                                input string what);
+    bit same = expected.size() == irq_edges.size();
+    foreach (expected[i])
+      if (same && (expected[i].cycle != irq_edges[i].cycle ||
+                   expected[i].value != irq_edges[i].value))
+        same = 0;
+    if (!same)
+      env.fail($sformatf("%s: irq edges%s, expected%s", what, edge_list(irq_edges, base),
+                         edge_list(expected, base)));
+    irq_edges_checked += expected.size();
+  endfunction
+
+  // PREADY comes one cycle after the commit, so a write committed between the
+  // slot's row read and its write-back would show PREADY in slot cycles 3 to 10
+  function void check_commit(input longint target, input string what);
+    if (ready_cycle > target + ROW_READ_CYCLE && ready_cycle <= target + WRITE_BACK_CYCLE + 1)
+      env.fail($sformatf("%s: PREADY at slot cycle %0d, so the write was committed between the slot's row read and its write-back",
+                         what, ready_cycle - target));
+  endfunction
+
   // ONE TRIAL
   // The trial frame is the first one after the latest slot of the trail whose
   // phase is a trial phase. Its slot starts one full-rate frame after the
@@ -235,7 +303,13 @@ class review_sticky_race extends trail_test_base;
     logic [31:0] data;
     reg_addr_t   address;
     string       what;
-    bit          summary_before;
+    logic [ 7:0] sticky_before;
+    logic [ 7:0] mask_before;
+    logic [ 7:0] sticky_after;
+    logic [ 7:0] mask_after;
+    bit          level;
+    bit          other;
+    irq_edge_t   edges[$];
 
     forever begin
       seen = slot_start[t];
@@ -254,6 +328,19 @@ class review_sticky_race extends trail_test_base;
       write_checked(REG_DEFECT_STICKY + reg_addr_t'(4 * t), {24'h0, predicted});
       model.clear_sticky(t, predicted);
     end
+    expect_model(model.last_index[t] == int'(mfas - 8'd1) % TTI_BYTES,
+                 "the model has not yet served the trial slot");
+    sticky_before = model.sticky[t];
+    mask_before = model.defect_mask[t];
+
+    // irq is followed from here, well before the slot
+    env.wait_cycles(2);
+    irq_edges.delete();
+    other = other_trails_summary(t);
+    level = other || (sticky_before & mask_before) != '0;
+    if (vif.irq !== level)
+      env.fail($sformatf("%s %s at offset %0d: irq %0d ahead of the trial, expected %0d",
+                         trail_name(t), race_op_name(op), offset, vif.irq, level));
 
     case (op)
       RACE_CLEAR_ALL: begin
@@ -282,7 +369,6 @@ class review_sticky_race extends trail_test_base;
     while (env.cycle < target + offset) env.wait_cycles(1);
     ready_cycle = -1;
     request_cycle = -1;
-    irq_fall = -1;
     write_checked(address, data);
     while (env.cycle < target + SLOT_DONE_CYCLES || env.cycle < ready_cycle + 3)
       env.wait_cycles(1);
@@ -300,6 +386,8 @@ class review_sticky_race extends trail_test_base;
     sets = model.slot_sets[t];
     expect_model(sets == predicted, $sformatf("%s slot of MFAS %0d sets sticky %02h, planned %02h",
                                               trail_name(t), mfas, sets, predicted));
+    expect_model(model.sticky[t] == (sticky_before | sets),
+                 "the model's sticky bits before the trial write are known");
     if (request_cycle >= 0)
       request_offsets[t][op == RACE_CLEAR_OTHERS ? RACE_CLEAR_ALL : op][int'(request_cycle - target)] = 1;
 
@@ -307,7 +395,7 @@ class review_sticky_race extends trail_test_base;
     // change was committed before the slot read the row
     what = $sformatf("%s %s at offset %0d, PREADY %0d, status change %0d", trail_name(t),
                      race_op_name(op), offset, ready_cycle - target, change - target);
-    summary_before = model.defect_summary() != '0;
+    check_commit(target, what);
     case (op)
       RACE_CLEAR_ALL, RACE_CLEAR_OTHERS: begin
         if ((model.sticky[t] & bits & ~sets) != '0) others_cleared++;
@@ -321,24 +409,188 @@ class review_sticky_race extends trail_test_base;
       end
       RACE_MASK: model.defect_mask[t] = value;
       default: begin
-        model.tim_mask[t] = value[2:0];
+        if (ready_cycle <= change) begin
+          if (!model.tim_mask_in_last_slot(t, value[2:0]))
+            env.fail($sformatf("%s: the model cannot apply the mask to its closing slot", what));
+        end else begin
+          model.tim_mask[t] = value[2:0];
+        end
         env.tim_mask[t] = value[2:0];
         env.tim_mask_written[t] = value[2:0];
       end
     endcase
     if (env.verbose) $display("cycle %0d: %s", env.cycle, what);
 
-    // A write after the slot's write-back that clears the last enabled bit
-    // drops irq in the cycle after its PREADY
-    if (ready_cycle > change && summary_before && model.defect_summary() == '0) begin
-      irq_falls_checked++;
-      if (irq_fall != ready_cycle + 1)
-        env.fail($sformatf("%s: irq %s, expected 1 cycle after PREADY", what,
-                           irq_fall < 0 ? "did not fall" :
-                           $sformatf("fell %0d cycles after PREADY", irq_fall - ready_cycle)));
+    // irq over the trial, from the two commits in the order they were made
+    sticky_after = sticky_before;
+    mask_after = mask_before;
+    if (ready_cycle > change) begin
+      sticky_after |= sets;
+      if ((sticky_after & mask_after) != '0 && !level) irq_rises_checked++;
+      add_level(edges, level, change + 1, other || (sticky_after & mask_after) != '0);
     end
+    if (op == RACE_MASK) mask_after = value;
+    else if (op != RACE_TIM_MASK) sticky_after &= ~bits;
+    add_level(edges, level, ready_cycle + 1, other || (sticky_after & mask_after) != '0);
+    if (ready_cycle <= change) begin
+      sticky_after |= sets;
+      if ((sticky_after & mask_after) != '0 && !level) irq_rises_checked++;
+      add_level(edges, level, change + 1, other || (sticky_after & mask_after) != '0);
+    end
+    expect_model(sticky_after == model.sticky[t] && mask_after == model.defect_mask[t],
+                 $sformatf("%s: the irq steps end in the model's state", what));
+    check_irq_edges(edges, target, what);
     compare_registers(t, what);
     trials++;
+  endtask
+
+  // TIM MASK AGAINST dTIM
+  // Returns after the trail's next slot whose MFAS ends in index (any slot for
+  // a negative index), with its start
+  task wait_slot_at(input int t, input int index, output longint start);
+    forever begin
+      longint seen = slot_start[t];
+      while (slot_start[t] == seen) env.wait_cycles(1);
+      while (env.cycle < slot_start[t] + SLOT_DONE_CYCLES) env.wait_cycles(1);
+      if (index < 0 || int'(slot_mfas[t]) % TTI_BYTES == index) break;
+    end
+    start = slot_start[t];
+  endtask
+
+  // One expected byte differs, its field is not compared, and only dTIM can
+  // raise irq
+  task tim_setup(input int t);
+    tti_t       expected;
+    logic [2:0] mask = 3'($urandom_range(7));
+    longint     seen;
+    int         closed;
+    tim_field = $urandom_range(2);
+    if (tim_field == 2) tim_index = $urandom_range(TTI_BYTES - 2, 32);
+    else tim_index = $urandom_range(16 * tim_field + 15, 16 * tim_field);
+    for (int i = 0; i < TTI_BYTES; i++) expected[i] = env.far_end.tti[t][i];
+    expected[tim_index] ^= 8'($urandom_range(255, 1));
+    write_expected(t, expected);
+
+    mask[tim_field] = 1'b0;
+    wait_slot_at(t, -1, seen);
+    write_checked(REG_TIM_MASK + reg_addr_t'(4 * t), {29'h0, mask});
+    model.tim_mask[t] = mask;
+    env.tim_mask[t] = mask;
+    env.tim_mask_written[t] = mask;
+    write_checked(REG_DEFECT_MASK + reg_addr_t'(4 * t), 32'(1 << DEFECT_TIM));
+    model.defect_mask[t] = 8'(1 << DEFECT_TIM);
+
+    closed = model.multiframes_closed[t];
+    while (model.multiframes_closed[t] < closed + 2) env.wait_cycles(1);
+    wait_slot_at(t, TTI_BYTES - 1, seen);
+    expect_model(model.raw[t] == '0, $sformatf("%s has no defect before the TIM_MASK sweep",
+                                               trail_name(t)));
+    compare_registers(t, $sformatf("%s before the TIM_MASK sweep", trail_name(t)));
+  endtask
+
+  // The mask bit of the differing byte's field flips at one cycle of that
+  // byte's slot. dTIM at the end of the multiframe follows the new bit if the
+  // write was committed before the slot read its row, and the old one if not.
+  task tim_trial(input int t, input int offset);
+    longint      previous;
+    longint      target;
+    longint      close;
+    longint      change;
+    logic [ 2:0] mask = 3'($urandom_range(7));
+    bit          in_slot;
+    bit          tim_before;
+    bit          expected_tim;
+    bit          level;
+    irq_edge_t   edges[$];
+    string       what;
+
+    wait_slot_at(t, (tim_index + TTI_BYTES - 1) % TTI_BYTES, previous);
+    target = previous + FULL_RATE_FRAME;
+    mask[tim_field] = !model.tim_mask[t][tim_field];
+    if (env.cycle > target + offset)
+      env.fail($sformatf("test timing: TIM_MASK trial at offset %0d planned too late", offset));
+    while (env.cycle < target + offset) env.wait_cycles(1);
+    ready_cycle = -1;
+    request_cycle = -1;
+    write_checked(REG_TIM_MASK + reg_addr_t'(4 * t), {29'h0, mask});
+    while (env.cycle < target + SLOT_DONE_CYCLES || env.cycle < ready_cycle + 3)
+      env.wait_cycles(1);
+
+    if (slot_start[t] != target || int'(slot_mfas[t]) % TTI_BYTES != tim_index)
+      env.fail($sformatf("test timing: %s slot of TTI byte %0d started at cycle %0d, expected %0d",
+                         trail_name(t), tim_index, slot_start[t], target));
+    if (ready_cycle < 0) env.fail("test timing: the TIM_MASK write's PREADY was not seen");
+    if (request_cycle >= 0) tim_request_offsets[t][int'(request_cycle - target)] = 1;
+    in_slot = ready_cycle <= target + ROW_READ_CYCLE;
+    what = $sformatf("%s TIM_MASK %0h to %0h at offset %0d of the slot of TTI byte %0d, PREADY %0d",
+                     trail_name(t), model.tim_mask[t], mask, offset, tim_index,
+                     ready_cycle - target);
+    check_commit(target, what);
+    expected_tim = in_slot ? mask[tim_field] : model.tim_mask[t][tim_field];
+    expect_model(model.last_index[t] == tim_index, "the model's latest slot is the trial slot");
+    if (in_slot) begin
+      if (!model.tim_mask_in_last_slot(t, mask))
+        env.fail($sformatf("%s: the model cannot apply the mask to its closing slot", what));
+      tim_in_slot++;
+    end else begin
+      model.tim_mask[t] = mask;
+      tim_next_slot++;
+    end
+    env.tim_mask[t] = mask;
+    env.tim_mask_written[t] = mask;
+
+    // Sticky bits cleared, so that a dTIM change at the multiframe end raises irq
+    irq_edges.delete();
+    change_cycles.delete();
+    level = model.defect_summary() != '0;
+    write_checked(REG_DEFECT_STICKY + reg_addr_t'(4 * t), 32'hFF);
+    model.clear_sticky(t, 8'hFF);
+    add_level(edges, level, ready_cycle + 1, model.defect_summary() != '0);
+    tim_before = model.raw[t].tim;
+
+    wait_slot_at(t, TTI_BYTES - 1, close);
+    what = $sformatf("%s, multiframe end at cycle %0d", what, close - target);
+    expect_model(model.raw[t].tim == expected_tim,
+                 $sformatf("%s: the model's dTIM is %0d, the rule gives %0d", what,
+                           model.raw[t].tim, expected_tim));
+    if (vif.status.raw[t].tim !== expected_tim)
+      env.fail($sformatf("%s: dTIM %0d after the multiframe end, expected %0d", what,
+                         vif.status.raw[t].tim, expected_tim));
+    if (expected_tim != tim_before) begin
+      change = change_cycles.size() > 0 ? change_cycles[0] : -1;
+      if (change_cycles.size() != 1 || change < close || change >= close + TRAIL_SLOT_CYCLES)
+        env.fail($sformatf("%s: dTIM did not change once in the slot that closes the multiframe (%0d changes, first at %0d)",
+                           what, change_cycles.size(), change - close));
+      if (model.defect_summary() != '0 && !level) irq_rises_checked++;
+      add_level(edges, level, change + 1, model.defect_summary() != '0);
+      tim_changes++;
+    end else if (change_cycles.size() > 0) begin
+      env.fail($sformatf("%s: raw defects changed at cycle %0d with dTIM steady", what,
+                         change_cycles[0] - close));
+    end
+    check_irq_edges(edges, close, what);
+    if (env.verbose) $display("cycle %0d: %s", env.cycle, what);
+    compare_registers(t, what);
+    tim_trials++;
+  endtask
+
+  task tim_sweep(input int t);
+    string  missing = "";
+    longint seen;
+    tim_setup(t);
+    for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) tim_trial(t, offset);
+    for (int cycle = REQUEST_FIRST; cycle <= REQUEST_LAST; cycle++)
+      if (!tim_request_offsets[t].exists(cycle)) missing = {missing, $sformatf(" %0d", cycle)};
+    if (missing != "")
+      env.fail($sformatf("%s TIM_MASK against dTIM: no request raised at slot cycles%s",
+                         trail_name(t), missing));
+
+    // The trail's summary is closed again for the next trail
+    wait_slot_at(t, -1, seen);
+    write_checked(REG_DEFECT_MASK + reg_addr_t'(4 * t), 32'h0);
+    model.defect_mask[t] = '0;
+    env.wait_cycles(3);
+    compare_registers(t, $sformatf("%s after the TIM_MASK sweep", trail_name(t)));
   endtask
 
   task run_trail(input int t);
@@ -363,6 +615,10 @@ class review_sticky_race extends trail_test_base;
         env.fail($sformatf("%s %s: no request raised at slot cycles%s", trail_name(t),
                            race_op_name(race_op_e'(op)), missing));
     end
+
+    // Defects of the released far end settle before the TIM_MASK sweep
+    env.wait_frames(8);
+    tim_sweep(t);
   endtask
 
   virtual task body();
@@ -382,9 +638,17 @@ class review_sticky_race extends trail_test_base;
     env.wait_frames(2);
     if (trails() > 2) list.push_back($urandom_range(trails() - 1, 2));
     foreach (list[i]) run_trail(list[i]);
-    $display("A1: %0d trials, %0d clears lost to the slot's set, %0d clears after it, %0d cleared other bits, %0d irq falls timed, longest wait %0d cycles",
-             trials, set_wins, clears_after, others_cleared, irq_falls_checked, wait_max);
+    $display("A1: %0d trials, %0d clears lost to the slot's set, %0d clears after it, %0d cleared other bits, longest wait %0d cycles",
+             trials, set_wins, clears_after, others_cleared, wait_max);
+    $display("TIM_MASK against dTIM: %0d trials, %0d taken in the slot, %0d in the next slot, %0d dTIM changes",
+             tim_trials, tim_in_slot, tim_next_slot, tim_changes);
+    $display("irq: %0d edges timed, %0d rises after a defect sticky bit", irq_edges_checked,
+             irq_rises_checked);
     expect_model(set_wins > 0 && clears_after > 0, "the sweep met both outcomes of a sticky clear");
+    expect_model(tim_in_slot > 0 && tim_next_slot > 0,
+                 "the TIM_MASK sweep met both outcomes of the write");
+    expect_model(tim_changes > 0 && irq_rises_checked > 0,
+                 "dTIM changed and irq rose after defect sticky bits");
     finish_checks(trials);
   endtask
 endclass
