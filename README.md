@@ -153,9 +153,6 @@ synthesis increment is 638.9 um2.
   cover run does not reach a no-frame pass, which needs 1,024 idle cycles.
   Pass followed by group is shown by simulation sweeps of the harness
   (`formal_service/pass_row*`, `tail_row*`, `random_line`).
-- `review_sticky_race` checks the read-back of a `TIM_MASK` write across the
-  slot but not its effect on dTIM, and the rise time of `irq` after a defect
-  sticky bit is not checked.
 - The 32-bit FEC counters reach saturation only from a testbench deposit close
   to the limit (`chan_counter_saturation`). The 25-bit trail counters reach
   saturation only in the trail-engine unit testbench, by preloading the
