@@ -231,10 +231,11 @@ the requirements and the plan and its area-rework section.
        outside every slot's row accesses, never between a slot's read and its
        write-back. Slots only set sticky bits. The summary flop is recomputed
        at the commit, and PREADY follows it.
-     - ``review_sticky_race`` (default, SM/PM only): a sticky clear, a mask
+     - ``review_sticky_race`` (all three builds): a sticky clear, a mask
        write and a TIM-mask write swept over every cycle of a slot that
-       changes a defect. The effect of the TIM-mask write on dTIM is not
-       checked there, but unit test ``trail_engine/reg_sweep`` checks it. The
+       changes a defect, then a TIM-mask write swept across the slot that
+       decides dTIM, with dTIM and every ``irq`` edge compared with the
+       model. Unit test ``trail_engine/reg_sweep`` checks dTIM too. The
        assertions of ``bdo_trail_engine`` check that state rows are written
        only in their trail's slot and that no commit falls between a slot's
        read of the row and its write-back, in every test.

@@ -139,7 +139,8 @@ APB and interrupt:
   trail's ``DEFECT_STATUS`` and ``IRQ_SUMMARY`` bits change, because the slot
   sets the sticky bit and the summary flop in the same cycle. ``irq`` falls in
   the cycle after the PREADY of the write that clears the last enabled sticky
-  bit, or of the mask write that disables it.
+  bit, or of the mask write that disables it. A mask write that enables a
+  sticky bit already set raises ``irq`` in the cycle after its PREADY.
 
 Builds
 ------

@@ -262,6 +262,14 @@ for the area rework work as follows.
   cycle after its PREADY. The test also fails if a clear of every bit, a
   mask write or a TIM-mask write was not raised as a slot-held request in
   every cycle from 2 before the slot's first cycle to 2 after its last.
+  After each trail's sweep, the expected TTI is made to differ from the
+  received one in one byte, and a ``TIM_MASK`` write that flips that byte's
+  field is swept from 8 cycles before to 16 after the byte's slot, one trial
+  per multiframe. dTIM must change only in the slot that ends the multiframe,
+  and take the new mask exactly when PREADY came before the slot read its
+  row, as the model predicts. Every ``irq`` edge is timed: one cycle after a
+  register write's PREADY, and one cycle after the raw status change of a
+  slot. It runs in all three builds.
 * ``review_pass_row3`` holds each frame after its row-1 group, one word every
   466 cycles, and releases it at full rate so that row 3's word 0 arrives
   from 8 cycles before to 72 cycles after the pass is due, once with a
@@ -479,9 +487,9 @@ Known gaps
   ``tx_bdi_biae`` checks BIAE and BDI against fixed values only, so the
   specification's rule that a byte sent with BIAE takes and loses the unsent
   count is not checked by any test.
-* ``review_sticky_race`` checks the read-back of a ``TIM_MASK`` write across
-  the slot but not its effect on dTIM, which only
-  ``trail_engine/reg_sweep`` checks.
+* ``review_sticky_race`` never puts the differing TTI byte at index 63, and
+  its trails run in monitor mode, so the consequent actions of dTIM are not
+  part of it.
 * ``trail_latch_stopped`` stops the line for a few thousand cycles. The 2 s
   stop of design review case R5 is not simulated.
 * The cover run of the slot-service proof (``make formal``) does not reach a
