@@ -632,13 +632,33 @@ module bdo_formal_service
     end
   end
 
-  // Reachability
-  // A pass needs 1,024 idle cycles after reset, too deep for a cover run, so the
-  // simulation tests of this harness show a group going ahead of a pass.
+  // REACHABILITY
+  logic frame_pass;  // the SM slot of this frame started a pass
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_pass <= 1'b0;
+    end else if (frame_start) begin
+      frame_pass <= !slot.overhead;
+    end
+  end
+
   c_sm_served :
   cover property (@(posedge clk) disable iff (!rst_n) frame_start && slot.overhead);
   c_tail_slot :
   cover property (@(posedge clk) disable iff (!rst_n)
-      trail_start && !frame_start && !slot.overhead && frame_latch);
+      trail_start && !frame_start && !slot.overhead && frame_latch && !frame_pass);
+
+  // Pass and the row groups that meet it
+  // A group slot of rows 2 to 4 in a pass frame with trails not yet started went
+  // ahead of the pass.
+  c_latching_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_start && !slot.overhead && slot.latch);
+  c_group_during_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slot.start && slot.overhead && !frame_start && frame_pass && (started & TRAILS) != TRAILS);
+  c_pm_in_latching_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slot.start && slot.overhead && slot.id == SLOT_PM && frame_pass && slot.latch);
 
 endmodule
