@@ -252,7 +252,8 @@ the requirements and the plan and its area-rework section.
      - ``review_pass_row3`` and ``review_pass_row3_counts`` (default): row 3
        captured from 8 cycles before to 72 after a pass is due, with and
        without a strobe. The service proof of ``make formal``, whose cover
-       run does not reach a pass, and the harness sweeps
+       run reaches a latching pass and a row-3 group captured during it from
+       a 1,026-cycle simulated prefix, and the harness sweeps
        ``formal_service/pass_row1``, ``formal_service/pass_row1_latch``,
        ``formal_service/pass_row2_latch``, ``formal_service/pass_row3``,
        ``formal_service/pass_row3_latch``, ``formal_service/pass_row4_latch``,

@@ -492,9 +492,13 @@ Known gaps
   part of it.
 * ``trail_latch_stopped`` stops the line for a few thousand cycles. The 2 s
   stop of design review case R5 is not simulated.
-* The cover run of the slot-service proof (``make formal``) does not reach a
-  pass, which needs 1,024 idle cycles. Pass followed by group is shown by the
-  ``formal_service`` sweeps in simulation.
+* The cover run of the slot-service proof (``make formal``) starts from the
+  state after a fixed 1,026-cycle line simulated from reset, with the
+  harness assumptions and assertions checked along it, because a pass needs
+  1,024 idle cycles. Its covers of a latching pass and of a group during the
+  pass therefore show reachability after that prefix only. No cover reaches a
+  group captured just after a pass; the ``formal_service`` sweeps in
+  simulation show that case.
 * Function arms that end in ``return`` are not counted by Verilator 5.052, so
   the functions excluded for that reason are measured only through their
   callers.

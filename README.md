@@ -151,10 +151,12 @@ synthesis increment is 638.9 um2.
   the model. Running no pass when no strobe is pending would remove the common
   case, but it changes the RTL after the layout run, so it is left for a later
   release.
-- The slot-service proof (`make formal`) is a full k-induction proof, but its
-  cover run does not reach a no-frame pass, which needs 1,024 idle cycles.
-  Pass followed by group is shown by simulation sweeps of the harness
-  (`formal_service/pass_row*`, `tail_row*`, `random_line`).
+- The cover run of the slot-service proof (`make formal`) reaches a latching
+  no-frame pass and a row-3 group during it only from the state after a fixed
+  1,026-cycle prefix simulated from reset, because the pass needs 1,024 idle
+  cycles. A group captured just after a pass is shown by simulation sweeps of
+  the harness (`formal_service/pass_row*`, `tail_row*`, `random_line`), not by
+  a cover.
 - The 32-bit FEC counters reach saturation only from a testbench deposit close
   to the limit (`chan_counter_saturation`). The 25-bit trail counters reach
   saturation only in the trail-engine unit testbench, by preloading the
