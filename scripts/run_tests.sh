@@ -1,18 +1,21 @@
 #!/usr/bin/env bash
 # Builds the unit and top-level testbenches and runs their tests in parallel.
-# Usage: run_tests.sh [-r ROOT] [-o OUT] [-c] [TEST_ID ...]
+# Usage: run_tests.sh [-r ROOT] [-o OUT] [-c] [-a ARGS] [TEST_ID ...]
 # -c builds with coverage counters and writes each test's data to OUT/data.
+# -a adds Verilator arguments to every build.
 # A test id is <unit>/<name><plusargs> or top/<build>/<name><plusargs>.
 set -euo pipefail
 
 root=.
 out=build/test
 coverage=0
-while getopts "r:o:c" option; do
+build_args=""
+while getopts "r:o:ca:" option; do
   case $option in
     r) root=$OPTARG ;;
     o) out=$OPTARG ;;
     c) coverage=1 ;;
+    a) build_args=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
@@ -21,7 +24,7 @@ shift $((OPTIND - 1))
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root"
-export out coverage
+export out coverage build_args
 export JOBS=${JOBS:-$(nproc)}
 export TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 known_list=dv/tests/known_failures.txt
@@ -122,33 +125,35 @@ if [[ $# -gt 0 ]]; then
   done
 fi
 
-# BUILD
+# BUILD AND RUN
+# One pool of JOBS slots takes the builds first and then the tests, longest
+# first by the times in scripts/test_seconds.tsv (a test missing there goes
+# first). A test waits for its own testbench only, so the long top-level tests
+# start while the unit testbenches still compile.
 build_bench() {
   local bench tbf top defines cores
   IFS=$'\t' read -r bench tbf top defines <<<"$1"
   [[ $coverage == 1 ]] && defines+=" --coverage-line --coverage-user --coverage-per-instance"
   cores=$(((JOBS + 3) / 4))
-  rm -f "$out/$bench/sim"
   mkdir -p "$out/$bench"
   # shellcheck disable=SC2086
   if verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-    -j "$cores" $defines -f "$tbf" --top-module "$top" -Mdir "$out/$bench/obj" \
+    -j "$cores" $defines $build_args -f "$tbf" --top-module "$top" -Mdir "$out/$bench/obj" \
     >"$out/$bench/build.log" 2>&1; then
     ln -s "obj/V$top" "$out/$bench/sim"
   else
     printf 'BUILD ERROR  %s (see %s)\n' "$bench" "$out/$bench/build.log"
   fi
 }
-export -f build_bench
-awk -F'\t' 'NR == FNR { used[$1] = 1; next } used[$1]' "$tests" "$benches" |
-  xargs -r -d '\n' -P 4 -n 1 bash -c 'build_bench "$1"' _ || true
 
-# RUN
 run_test() {
   local bench id name seed args start status seconds rc=0 log
   IFS=$'\t' read -r bench id name seed args <<<"$1"
   [[ $coverage == 1 ]] && args+=" +verilator+coverage+file+$out/data/${id//\//.}.dat"
   log=$out/logs/${id//\//.}.log
+  until [[ -e $out/$bench/built ]]; do
+    sleep 1
+  done
   start=$EPOCHREALTIME
   if [[ ! -x $out/$bench/sim ]]; then
     status=BUILD-ERROR
@@ -169,8 +174,34 @@ run_test() {
   seconds=$(awk -v a="$start" -v b="$EPOCHREALTIME" 'BEGIN { printf "%.1f", b - a }')
   printf '%s\t%s\t%s\t%s\n' "$status" "$id" "$seconds" "$log" >"$out/results/${id//\//.}"
 }
-export -f run_test
-xargs -r -d '\n' -P "$JOBS" -n 1 bash -c 'run_test "$1"' _ <"$tests" || true
+
+# The marker is written whatever the build did, so no test waits forever
+run_job() {
+  local kind=${1%%$'\t'*} line=${1#*$'\t'}
+  if [[ $kind == build ]]; then
+    build_bench "$line"
+    touch "$out/${line%%$'\t'*}/built"
+  else
+    run_test "$line"
+  fi
+}
+export -f build_bench run_test run_job
+
+# Only testbenches with a selected test are built, the one with the most test time first
+recorded=scripts/test_seconds.tsv
+[[ -f $recorded ]] || recorded=/dev/null
+rm -f "$out"/*/built "$out"/*/sim
+awk -F'\t' -v OFS='\t' '
+  FILENAME == ARGV[1] { seconds[$1] = $2; next }
+  FILENAME == ARGV[2] {
+    time = ($2 in seconds) ? seconds[$2] : 1e9
+    total[$1] += time
+    print 1, time, "test", $0
+    next
+  }
+  $1 in total { print 0, total[$1], "build", $0 }
+' "$recorded" "$tests" "$benches" | sort -t $'\t' -s -k1,1n -k2,2gr | cut -f3- >"$out/jobs.tsv"
+xargs -r -d '\n' -P "$JOBS" -n 1 bash -c 'run_job "$1"' _ <"$out/jobs.tsv" || true
 
 # SUMMARY
 declare -A known=()
