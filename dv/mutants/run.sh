@@ -23,8 +23,14 @@ out=$(cd "$out" && pwd)
 export TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 mutant_jobs=${MUTANT_JOBS:-4}
 
-# Every mutant rebuilds a whole testbench. With ccache only the C++ files whose
-# text changed are compiled again, so the clean build below fills the cache.
+# Every mutant rebuilds a whole testbench. ccache reuses a compiled file only
+# while the members of the root class stay the same, because every model file
+# includes its header, so most top-level mutants compile in full. The builds
+# skip C++ optimization, which halves a top-level build and takes a unit
+# testbench from minutes to about one, while the catching tests still run in
+# seconds. The clean run uses the same build, so a test that fails only there
+# is never counted as a kill.
+build_args="-CFLAGS -O0"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
@@ -51,7 +57,7 @@ fi
 mapfile -t tests < <(cut -f8 "$rows" | grep -v '^-\?$' | sort -u)
 declare -A clean=()
 if [[ ${#tests[@]} -gt 0 ]]; then
-  scripts/run_tests.sh -o "$out/clean" "${tests[@]}" >/dev/null || true
+  scripts/run_tests.sh -a "$build_args" -o "$out/clean" "${tests[@]}" >/dev/null || true
   while IFS=$'\t' read -r status id _; do
     clean[$id]=$status
   done <"$out/clean/results.tsv"
@@ -97,7 +103,7 @@ run_mutant() {
         END { exit($failed ? 1 : 0) }' "$scratch/tree/$file"; then
       result="line gone"
     else
-      JOBS=$mutant_cores "$root/scripts/run_tests.sh" -r "$scratch/tree" -o "$scratch/test" "$test" \
+      JOBS=$mutant_cores "$root/scripts/run_tests.sh" -a "$build_args" -r "$scratch/tree" -o "$scratch/test" "$test" \
         >"$scratch/run.log" 2>&1 || true
       case $(awk -F'\t' -v id="$test" '$2 == id { print $1 }' "$scratch/test/results.tsv") in
         FAIL) result=killed ;;
@@ -115,7 +121,7 @@ clean_status=" "
 for test in "${!clean[@]}"; do
   clean_status+="$test=${clean[$test]} "
 done
-export root out clean_status
+export root out clean_status build_args
 export MUTANT_TABLE=$table
 export mutant_cores=$(nproc)
 export -f run_mutant
