@@ -60,9 +60,10 @@ directions of one client port, on a 320-bit word and one core clock of
 
 ## Running
 
-The test command is `.ci/run`. It runs `make lint elab formal`, then every test
-of `make test` built once with coverage counters, the mutants, and
-`make coverage` on the data of those tests.
+The test command is `.ci/run`. It runs `make lint elab`, then `make formal`,
+every test of `make test` built once with coverage counters and the mutants
+side by side (the mutants at the lowest CPU priority), and `make coverage` on
+the data of those tests.
 
 | target | what it does |
 |---|---|
