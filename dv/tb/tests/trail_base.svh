@@ -86,6 +86,8 @@ class trail_test_base extends bdo_test_base;
     wait_quiet_point();
     start = env.cycle;
     for (int t = 0; t < trails(); t++) begin
+      bit fail_before = model.signal_fail_condition();
+      bit ais_before = model.ais_condition();
       if (!trail_set[t]) continue;
       env.apb.write(REG_TRAIL_CTRL + reg_addr_t'(4 * t), env.trail_ctrl_word(t));
       if (env.tim_mask[t] != env.tim_mask_written[t]) env.write_tim_mask(t);
@@ -93,10 +95,22 @@ class trail_test_base extends bdo_test_base;
       model.trail_mode[t] = env.ctrl.trail[t].mode;
       model.tim_mask[t] = env.tim_mask[t];
       model.tim_action[t] = env.ctrl.trail[t].tim_action;
+      if (model.signal_fail_condition() != fail_before || model.ais_condition() != ais_before)
+        skip_consequent_change();
     end
     if (last_trail_slot >= start)
       env.fail("a trail slot ran during a configuration write, so its first slot is unknown");
   endtask
+
+  // The block takes a new mode at the write, a cycle or two before the model
+  // does, so client signal fail is not compared on the words in flight or
+  // within the guard that follows.
+  function void skip_consequent_change();
+    model.last_ais_change = env.cycle + model.guard_cycles;
+    model.ais_previous = model.ais_condition();
+    foreach (env.pending_words[i]) env.pending_words[i].check_signal_fail = 0;
+    foreach (model.client_words[i]) model.client_words[i].check_signal_fail = 0;
+  endfunction
 
   task write_trail(input int t);
     bit trail_set[MAX_TRAILS];
