@@ -11,6 +11,7 @@
 `include "tests/rx_bip.svh"
 `include "tests/rx_fec.svh"
 `include "tests/rx_reset.svh"
+`include "tests/reset_mid_traffic.svh"
 `include "tests/rx_stopped_line.svh"
 `include "tests/apb_ram_after_reset.svh"
 `include "tests/trail_registry.svh"
@@ -38,6 +39,7 @@ function automatic bdo_test_base create_test(input string name, input virtual bd
     "rx_bip": `BDO_TEST(rx_bip)
     "rx_fec": `BDO_TEST(rx_fec)
     "rx_reset": `BDO_TEST(rx_reset)
+    "reset_mid_traffic": `BDO_TEST(reset_mid_traffic)
     "rx_stopped_line": `BDO_TEST(rx_stopped_line)
     "apb_ram_after_reset": `BDO_TEST(apb_ram_after_reset)
     default: begin
