@@ -9,6 +9,7 @@
 `include "tests/rx_lof.svh"
 `include "tests/rx_lom.svh"
 `include "tests/rx_bip.svh"
+`include "tests/rx_bip_scope.svh"
 `include "tests/rx_fec.svh"
 `include "tests/rx_reset.svh"
 `include "tests/reset_mid_traffic.svh"
@@ -37,6 +38,7 @@ function automatic bdo_test_base create_test(input string name, input virtual bd
     "rx_lof_default", "rx_lof_short": `BDO_TEST(rx_lof)
     "rx_lom_default", "rx_lom_short": `BDO_TEST(rx_lom)
     "rx_bip": `BDO_TEST(rx_bip)
+    "rx_bip_scope": `BDO_TEST(rx_bip_scope)
     "rx_fec": `BDO_TEST(rx_fec)
     "rx_reset": `BDO_TEST(rx_reset)
     "reset_mid_traffic": `BDO_TEST(reset_mid_traffic)
