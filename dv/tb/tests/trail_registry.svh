@@ -13,6 +13,7 @@
 `include "tests/trail_modes.svh"
 `include "tests/trail_saturation.svh"
 `include "tests/trail_random.svh"
+`include "tests/trail_state_in_slot.svh"
 
 function automatic bdo_test_base create_trail_test(input string name, input virtual bdo_tb_if vif,
                                                  input bdo_cfg_t cfg);
@@ -28,6 +29,7 @@ function automatic bdo_test_base create_trail_test(input string name, input virt
   trail_modes            modes;
   trail_saturation       saturation;
   trail_random           random;
+  trail_state_in_slot    state_in_slot;
   case (name)
     "trail_bip": begin bip = new(name, vif, cfg); return bip; end
     "trail_biae": begin biae = new(name, vif, cfg); return biae; end
@@ -44,6 +46,10 @@ function automatic bdo_test_base create_trail_test(input string name, input virt
     "trail_random", "trail_random_1", "trail_random_2", "trail_random_3": begin
       random = new(name, vif, cfg);
       return random;
+    end
+    "trail_state_in_slot": begin
+      state_in_slot = new(name, vif, cfg);
+      return state_in_slot;
     end
     default: return null;
   endcase
