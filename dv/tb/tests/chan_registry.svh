@@ -14,6 +14,7 @@
 `include "tests/chan_defect_edges.svh"
 `include "tests/chan_smpm_quiet.svh"
 `include "tests/chan_tsf_actions.svh"
+`include "tests/chan_psi_window.svh"
 
 function automatic bdo_test_base create_chan_test(input string name, input virtual bdo_tb_if vif,
                                                   input bdo_cfg_t cfg);
@@ -29,6 +30,7 @@ function automatic bdo_test_base create_chan_test(input string name, input virtu
   chan_defect_edges defect_edges;
   chan_smpm_quiet   smpm_quiet;
   chan_tsf_actions  tsf_actions;
+  chan_psi_window   psi_window;
   case (name)
     "chan_plm": begin
       plm = new(name, vif, cfg);
@@ -77,6 +79,10 @@ function automatic bdo_test_base create_chan_test(input string name, input virtu
     "chan_tsf_actions": begin
       tsf_actions = new(name, vif, cfg);
       return tsf_actions;
+    end
+    "chan_psi_window": begin
+      psi_window = new(name, vif, cfg);
+      return psi_window;
     end
     default: return null;
   endcase
