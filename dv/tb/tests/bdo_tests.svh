@@ -11,6 +11,7 @@
 `include "tests/rx_bip.svh"
 `include "tests/rx_bip_scope.svh"
 `include "tests/rx_fec.svh"
+`include "tests/rx_fec_boundary.svh"
 `include "tests/rx_reset.svh"
 `include "tests/reset_mid_traffic.svh"
 `include "tests/rx_stopped_line.svh"
@@ -40,6 +41,7 @@ function automatic bdo_test_base create_test(input string name, input virtual bd
     "rx_bip": `BDO_TEST(rx_bip)
     "rx_bip_scope": `BDO_TEST(rx_bip_scope)
     "rx_fec": `BDO_TEST(rx_fec)
+    "rx_fec_boundary": `BDO_TEST(rx_fec_boundary)
     "rx_reset": `BDO_TEST(rx_reset)
     "reset_mid_traffic": `BDO_TEST(reset_mid_traffic)
     "rx_stopped_line": `BDO_TEST(rx_stopped_line)
