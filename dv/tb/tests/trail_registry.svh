@@ -14,6 +14,7 @@
 `include "tests/trail_saturation.svh"
 `include "tests/trail_random.svh"
 `include "tests/trail_state_in_slot.svh"
+`include "tests/trail_read_in_latch.svh"
 
 function automatic bdo_test_base create_trail_test(input string name, input virtual bdo_tb_if vif,
                                                  input bdo_cfg_t cfg);
@@ -30,6 +31,7 @@ function automatic bdo_test_base create_trail_test(input string name, input virt
   trail_saturation       saturation;
   trail_random           random;
   trail_state_in_slot    state_in_slot;
+  trail_read_in_latch    read_in_latch;
   case (name)
     "trail_bip": begin bip = new(name, vif, cfg); return bip; end
     "trail_biae": begin biae = new(name, vif, cfg); return biae; end
@@ -50,6 +52,10 @@ function automatic bdo_test_base create_trail_test(input string name, input virt
     "trail_state_in_slot": begin
       state_in_slot = new(name, vif, cfg);
       return state_in_slot;
+    end
+    "trail_read_in_latch": begin
+      read_in_latch = new(name, vif, cfg);
+      return read_in_latch;
     end
     default: return null;
   endcase
