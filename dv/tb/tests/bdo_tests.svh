@@ -9,8 +9,11 @@
 `include "tests/rx_lof.svh"
 `include "tests/rx_lom.svh"
 `include "tests/rx_bip.svh"
+`include "tests/rx_bip_scope.svh"
 `include "tests/rx_fec.svh"
+`include "tests/rx_fec_boundary.svh"
 `include "tests/rx_reset.svh"
+`include "tests/reset_mid_traffic.svh"
 `include "tests/rx_stopped_line.svh"
 `include "tests/apb_ram_after_reset.svh"
 `include "tests/trail_registry.svh"
@@ -36,8 +39,11 @@ function automatic bdo_test_base create_test(input string name, input virtual bd
     "rx_lof_default", "rx_lof_short": `BDO_TEST(rx_lof)
     "rx_lom_default", "rx_lom_short": `BDO_TEST(rx_lom)
     "rx_bip": `BDO_TEST(rx_bip)
+    "rx_bip_scope": `BDO_TEST(rx_bip_scope)
     "rx_fec": `BDO_TEST(rx_fec)
+    "rx_fec_boundary": `BDO_TEST(rx_fec_boundary)
     "rx_reset": `BDO_TEST(rx_reset)
+    "reset_mid_traffic": `BDO_TEST(reset_mid_traffic)
     "rx_stopped_line": `BDO_TEST(rx_stopped_line)
     "apb_ram_after_reset": `BDO_TEST(apb_ram_after_reset)
     default: begin
