@@ -118,6 +118,9 @@ given. Every test of the lists appears in this table.
      - ``rx_mfas_jump``, ``rx_lom_default``, ``rx_lom_short``,
        ``line_rx/mfas_jump``, ``line_rx/lom_default``,
        ``line_rx/lom_short``
+   * - Raw trail defects change only in their trail's slot
+     - ``trail_state_in_slot``, and the state-row assertion of
+       ``bdo_trail_engine`` in every test
    * - Service slots, candidate frames not served
      - ``rx_slip_insert``, ``rx_slip_delete``, ``trail_tim_slip``,
        ``formal_service/stream``, every ``trail_engine`` test (slot sequence
@@ -132,7 +135,8 @@ given. Every test of the lists appears in this table.
        ``formal_service/pass_row4_latch``, ``formal_service/tail_row2``,
        ``formal_service/tail_row3``, ``formal_service/random_line``
    * - Receive BIP-8 against frame N-2, near-end counts
-     - ``rx_bip``, ``trail_bip``, ``trail_engine/random``
+     - ``rx_bip``, ``trail_bip``, ``rx_bip_scope`` (bit errors in the bytes
+       on both sides of the OPU area), ``trail_engine/random``
    * - One-second latching, abandoned latching frame, idle pass
      - ``trail_latch_sweep``, ``trail_latch_stopped``, ``rx_stopped_line``,
        ``review_latch_timer``, ``review_realign_latch``,
@@ -141,8 +145,10 @@ given. Every test of the lists appears in this table.
        latches the next frame), ``formal_service/idle_abandon``,
        ``trail_engine/latch``, ``trail_engine/random``
    * - FEC accumulators and their latch
-     - ``rx_fec``, ``rx_stopped_line``, ``chan_counter_saturation``
-       (saturation after a deposit close to the limit)
+     - ``rx_fec``, ``rx_fec_boundary`` (events in the cycles around each
+       latch, checked as the sum over all latches), ``rx_stopped_line``,
+       ``chan_counter_saturation`` (saturation after a deposit close to the
+       limit)
    * - Trail modes off, monitor and terminate, change at the next slot
      - ``trail_modes``, ``tx_overhead_modes``, ``trail_engine/modes``
    * - Far-end count from BEI, BIAE counted as 0, PM 1011
@@ -165,11 +171,13 @@ given. Every test of the lists appears in this table.
      - ``trail_bip``, ``trail_saturation``, ``trail_engine/saturation``
        (the only test that reaches 2^25 - 1)
    * - Counter read held during a latch
-     - ``trail_engine`` tests with background reads
+     - ``trail_read_in_latch``, ``trail_engine`` tests with background reads
    * - Backward reports from the trail slots
      - every ``trail_engine`` test, ``tx_bei``
    * - PSI capture, PT acceptance, dPLM
-     - ``chan_plm``, ``chan_defect_edges``, ``tx_r1_psi``
+     - ``chan_plm``, ``chan_defect_edges``, ``tx_r1_psi``,
+       ``chan_psi_window`` (the receive PSI region read through the RAM
+       window against the model)
    * - FTFL acceptance and events
      - ``chan_ftfl``
    * - APS/PCC per level
@@ -234,8 +242,10 @@ given. Every test of the lists appears in this table.
      - ``tx_apb_map`` (RAM collisions), ``apb_ram_after_reset``,
        ``formal_ram_arb/random``
    * - Reset and quiet ports
-     - ``rx_reset``, ``tx_reset``, ``line_rx/reset_mid_traffic``, the reset
-       assertion of ``tb_top``
+     - ``rx_reset``, ``tx_reset``, ``reset_mid_traffic`` (reset values,
+       RAM clear and FIFOs after a reset in traffic, and transfers on every
+       port in the first cycle after it), ``line_rx/reset_mid_traffic``, the
+       reset assertion of ``tb_top``
    * - Trail service from the first frame after reset (counter-RAM walk)
      - ``review_reset_traffic``
 
