@@ -364,6 +364,9 @@ class reset_mid_traffic extends bdo_test_base;
       env.fail($sformatf("round %0d: FEC counts %0d and %0d latched after reset, expected %0d and 1 from the first cycle",
                          round, corrected, uncorrectable, FIRST_FEC_COUNT));
     if (env.cfg.gcc && !line_tx_checked) env.fail("no transmit frame after reset");
+    if (env.cfg.gcc && gcc_first_cycle - env.accept_from != 1)
+      env.fail($sformatf("round %0d: GCC0 byte taken %0d cycles after reset, expected in cycle 1",
+                         round, gcc_first_cycle - env.accept_from));
     $display("round %0d: GCC0 byte taken %0d cycles after reset", round,
              env.cfg.gcc ? gcc_first_cycle - env.accept_from : -1);
   endtask
