@@ -32,7 +32,6 @@ localparam int unsigned CLIENT_LATENCY_TB = 4;
 
 // APB wait bounds, in access-phase cycles with PREADY low
 localparam int unsigned REGISTER_WAIT = 2;
-localparam int unsigned RAM_WINDOW_WAIT = 40;
 localparam int unsigned RAM_CLEAR_CYCLES = 512;  // longest walk of any build
 
 // The byte-RAM regions of a build are packed two to a 128-word register
@@ -48,5 +47,100 @@ localparam int unsigned SLOT_HELD_WAIT_MAX = 15;
 localparam int unsigned COUNTER_WAIT_MIN = 4;
 localparam int unsigned COUNTER_WAIT_MAX = 14;  // outside a latching frame or pass
 localparam int unsigned TRAIL_ENGINE_RESET_WAIT_MAX = 66;  // either kind, first cycle after reset
+localparam int unsigned SLOT_HELD_READ_WAIT_MAX = 14;
+localparam int unsigned RAM_WRITE_WAIT_MIN = 6;
+localparam int unsigned RAM_WRITE_WAIT_MAX = 14;
+localparam int unsigned RAM_READ_WAIT_MIN = 8;
+localparam int unsigned RAM_READ_WAIT_MAX = 16;
+localparam longint COUNTER_WALK_LAST_CYCLE = 63;  // cycles counted from cycle 0 after reset
+localparam longint COUNTER_WALK_DONE_CYCLE = 66;  // completion of an access started earlier
+
+// Counter reads are passed to the trail engine in the third access cycle. A
+// read held by a latch is served like a new request at the latch's end.
+localparam longint COUNTER_AFTER_LATCH_CYCLES = longint'(COUNTER_WAIT_MAX) - 2;
+
+typedef enum int {
+  APB_REGISTER,  // also every access that returns PSLVERR
+  APB_RAM_READ,
+  APB_RAM_WRITE,
+  APB_COUNTER_READ,
+  APB_SLOT_HELD_READ,
+  APB_SLOT_HELD_WRITE
+} apb_access_e;
+
+function automatic apb_access_e apb_access_kind(input logic [APB_ADDR_W-1:0] address,
+                                                input bit write, input bit slave_error);
+  logic [APB_ADDR_W-1:0] word = address & ~APB_ADDR_W'(3);
+  bit slot_held = (word >= 16'h0240 && word < 16'h0260) || (word >= 16'h0540 && word < 16'h0560) ||
+                  (word >= 16'h05C0 && word < 16'h05E0);
+  if (slave_error) return APB_REGISTER;
+  if (word >= 16'h1000 && word < 16'h1C00) return write ? APB_RAM_WRITE : APB_RAM_READ;
+  if (word >= 16'h0800 && word < 16'h0840 && !write) return APB_COUNTER_READ;
+  if (slot_held) return write ? APB_SLOT_HELD_WRITE : APB_SLOT_HELD_READ;
+  return APB_REGISTER;
+endfunction
+
+function automatic string apb_access_name(input apb_access_e kind);
+  case (kind)
+    APB_RAM_READ: return "RAM-window read";
+    APB_RAM_WRITE: return "RAM-window write";
+    APB_COUNTER_READ: return "counter read";
+    APB_SLOT_HELD_READ: return "slot-held register read";
+    APB_SLOT_HELD_WRITE: return "slot-held register write";
+    default: return "register access";
+  endcase
+endfunction
+
+function automatic int unsigned apb_wait_min(input apb_access_e kind);
+  case (kind)
+    APB_RAM_READ: return RAM_READ_WAIT_MIN;
+    APB_RAM_WRITE: return RAM_WRITE_WAIT_MIN;
+    APB_COUNTER_READ: return COUNTER_WAIT_MIN;
+    APB_SLOT_HELD_READ, APB_SLOT_HELD_WRITE: return SLOT_HELD_WAIT_MIN;
+    default: return REGISTER_WAIT;
+  endcase
+endfunction
+
+// Bounds once the walks after reset and the work they held up are over. The
+// table gives ranges whose end depends on engine traffic that the testbench
+// does not follow, so the largest figure is the bound.
+function automatic int unsigned apb_wait_max(input apb_access_e kind);
+  case (kind)
+    APB_RAM_READ: return RAM_READ_WAIT_MAX;
+    APB_RAM_WRITE: return RAM_WRITE_WAIT_MAX;
+    APB_COUNTER_READ: return COUNTER_WAIT_MAX;
+    APB_SLOT_HELD_READ: return SLOT_HELD_READ_WAIT_MAX;
+    APB_SLOT_HELD_WRITE: return SLOT_HELD_WAIT_MAX;
+    default: return REGISTER_WAIT;
+  endcase
+endfunction
+
+// Cycle after reset by which every RAM-window access has completed, when it
+// started early enough for the refills held up by the clear walk to matter
+function automatic longint ram_window_done_after_reset(input bdo_cfg_t cfg, input bit write);
+  if (cfg == BDO_CFG_DEFAULT) return write ? 137 : 139;
+  if (cfg == BDO_CFG_SMPM_TCM) return write ? 537 : 539;
+  if (cfg == BDO_CFG_SMPM) return write ? 133 : 135;
+  $fatal(1, "no APB wait bound after reset for build %p", cfg);
+  return 0;
+endfunction
+
+// Latest completion cycle of an access whose access phase starts in cycle
+// start, both counted from cycle 0 after reset. Counter reads held by a
+// one-second latch get a later bound from the monitor that sees the latch.
+function automatic longint apb_complete_by(input bdo_cfg_t cfg, input apb_access_e kind,
+                                           input longint start);
+  longint normal = start + longint'(apb_wait_max(kind));
+  longint after_reset;
+  case (kind)
+    APB_RAM_READ, APB_RAM_WRITE: begin
+      after_reset = ram_window_done_after_reset(cfg, kind == APB_RAM_WRITE);
+      return (normal > after_reset) ? normal : after_reset;
+    end
+    APB_COUNTER_READ, APB_SLOT_HELD_READ, APB_SLOT_HELD_WRITE:
+    return (start < COUNTER_WALK_LAST_CYCLE) ? COUNTER_WALK_DONE_CYCLE : normal;
+    default: return normal;
+  endcase
+endfunction
 
 `endif

@@ -51,6 +51,17 @@ module tb_top;
   assign tb_if.trail_reg_req = u_dut.trail_reg_req;
   assign tb_if.trail_reg_rsp = u_dut.trail_reg_rsp;
 
+  // APB WAIT BOUNDS
+  bdo_apb_wait_check u_apb_wait_check (
+      .clk             (tb_if.clk),
+      .rst_n           (tb_if.rst_n),
+      .cfg             (u_dut.CFG),
+      .apb_req         (tb_if.apb_req),
+      .apb_rsp         (tb_if.apb_rsp),
+      .slot            (tb_if.slot),
+      .counters_latched(tb_if.counters_latched)
+  );
+
   // FEC ACCUMULATOR DEPOSIT
   // 2^32 sideband events cannot be simulated, so a test may load both FEC
   // accumulators close to their limit. The value is held over one clock edge.

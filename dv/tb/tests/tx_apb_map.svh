@@ -142,44 +142,25 @@ class tx_apb_map extends tx_test_base;
                slave_error,
                error
                ));
-    if (!error && slot_held(address)) begin
-      if (wait_cycles < SLOT_HELD_WAIT_MIN || wait_cycles > SLOT_HELD_WAIT_MAX)
-        env.fail($sformatf(
-                 "%s at 0x%04h waited %0d cycles, bounds %0d to %0d",
-                 what,
-                 address,
-                 wait_cycles,
-                 SLOT_HELD_WAIT_MIN,
-                 SLOT_HELD_WAIT_MAX
-                 ));
-    end else if ((error || address < 16'h0800 || address >= 16'h0840) && address < 16'h1000 &&
-        wait_cycles != REGISTER_WAIT)
-      env.fail(
-          $sformatf(
-          "%s at 0x%04h waited %0d cycles, expected %0d", what, address, wait_cycles, REGISTER_WAIT
-          ));
-    if (!error && address >= 16'h0800 && address < 16'h0840 &&
-        (wait_cycles < COUNTER_WAIT_MIN || wait_cycles > COUNTER_WAIT_MAX))
-      env.fail($sformatf("%s counter read waited %0d cycles, bounds %0d to %0d", what, wait_cycles,
-                         COUNTER_WAIT_MIN, COUNTER_WAIT_MAX));
-    if (!error && address >= 16'h1000) begin
-      int low = write ? 6 : 8;
-      if (wait_cycles < low || wait_cycles > RAM_WINDOW_WAIT)
-        env.fail($sformatf(
-                 "RAM-window %s at 0x%04h waited %0d cycles, bounds %0d to %0d",
-                 write ? "write" : "read",
-                 address,
-                 wait_cycles,
-                 low,
-                 RAM_WINDOW_WAIT
-                 ));
-    end
+    check_wait(write, address, slave_error, wait_cycles, what);
   endtask
 
-  function bit slot_held(input reg_addr_t address);
-    return (address >= REG_TIM_MASK && address < REG_TIM_MASK + 4 * MAX_TRAILS) ||
-           (address >= REG_DEFECT_STICKY && address < REG_DEFECT_STICKY + 4 * MAX_TRAILS) ||
-           (address >= REG_DEFECT_MASK && address < REG_DEFECT_MASK + 4 * MAX_TRAILS);
+  // The bounds of normal operation apply, because the registers are reached
+  // after the counter RAM walk, the RAM window after the clear walk, and no
+  // one-second latch runs
+  function void check_wait(input bit write, input reg_addr_t address, input bit slave_error,
+                           input int wait_cycles, input string what);
+    apb_access_e kind = apb_access_kind(address, write, slave_error);
+    if (wait_cycles < int'(apb_wait_min(kind)) || wait_cycles > int'(apb_wait_max(kind)))
+      env.fail($sformatf(
+               "%s: %s at 0x%04h waited %0d cycles, bounds %0d to %0d",
+               what,
+               apb_access_name(kind),
+               address,
+               wait_cycles,
+               apb_wait_min(kind),
+               apb_wait_max(kind)
+               ));
   endfunction
 
   function logic [31:0] strobe_mask(input logic [3:0] strobe);
