@@ -8,6 +8,7 @@ class tx_test_base extends bdo_test_base;
   int          min_frames_checked    = 4;
   bdo_bwd_model bwd_model;
   bdo_frame_record recent_frames[$];
+  bdo_trail_model defect_model;  // set by a test that checks BIAE and BDI against the trail defects
 
   // REGISTER OFFSETS
   localparam reg_addr_t TX_CTRL = 16'h0108;
@@ -195,9 +196,14 @@ class tx_test_base extends bdo_test_base;
   // BACKWARD REPORTS
   // Every transmit frame requested from now on has the BEI of each sourced
   // level checked against the report rule, fed with the model's near-end
-  // count of every trail slot with overhead of a terminated level.
+  // count of every trail slot with overhead of a terminated level. With a
+  // defect model, each such slot also hands over the level's dIAE and trail
+  // signal fail as the model has them after that frame.
   task start_bwd_checks();
     bwd_model = new();
+    if (defect_model != null)
+      for (int t = 0; t < num_trails(env.cfg); t++)
+        bwd_model.follow_defects(t, defect_model.raw[t].iae, defect_model.trail_signal_fail(t));
     mapper.bwd = bwd_model;
     mapper.bwd_from_frame = mapper.request_frame + 1;
     fork
@@ -212,6 +218,7 @@ class tx_test_base extends bdo_test_base;
     slot_t slot = vif.slot;
     int    t;
     int    value = -2;
+    int    found = -1;
     if (env.model.current_open &&
         (recent_frames.size() == 0 || recent_frames[$] != env.model.current)) begin
       recent_frames.push_back(env.model.current);
@@ -221,12 +228,22 @@ class tx_test_base extends bdo_test_base;
     t = trail_of_slot(slot.id);
     if (t < 0 || env.model.trail_mode[t] != MODE_TERMINATE) return;
     for (int i = recent_frames.size() - 1; i >= 0 && value == -2; i--)
-      if (recent_frames[i].mfas == slot.mfas)
+      if (recent_frames[i].mfas == slot.mfas) begin
         value = recent_frames[i].bip_valid ? recent_frames[i].near_end[t] : -1;
+        found = i;
+      end
     if (value == -2)
       env.fail($sformatf("%s slot with MFAS %0d matches no recent model frame", trail_name(t),
                          slot.mfas));
     bwd_model.report(t, value, env.cycle, env.cycle + REPORT_LATE_CYCLES, slot.mfas);
+    if (defect_model == null) return;
+
+    // The model's defects describe its latest frame only
+    if (found != recent_frames.size() - 1)
+      env.fail($sformatf("%s slot with MFAS %0d runs after the model's next frame", trail_name(t),
+                         slot.mfas));
+    bwd_model.defects(t, defect_model.raw[t].iae, defect_model.trail_signal_fail(t), env.cycle,
+                      env.cycle + REPORT_LATE_CYCLES, slot.mfas);
   endfunction
 
   function void report_bwd_checks(input int min_takes);

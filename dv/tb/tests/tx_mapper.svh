@@ -419,7 +419,7 @@ class tx_mapper;
     frames_checked++;
   endfunction
 
-  // The BEI of every level that the frame sources, against the report rule.
+  // The BEI/BIAE and BDI of every level that the frame sources, against the report rule.
   // The take lies between the response to the row's word 0 and the end of the
   // transmit pipeline. A frame sent while the configuration changed only
   // moves the rule along.
@@ -427,14 +427,17 @@ class tx_mapper;
     for (int t = 0; t < num_trails(model.build); t++) begin
       longint first;
       int     bei;
+      int     bdi;
       string  allowed;
       if (!model.terminated(record.cfg, t) || (t == TRAIL_PM && record.cfg.maint != MAINT_NONE))
         continue;
       first = record.row_cycle[trail_row(t)] + longint'(record.cfg.client_latency);
       bei = record.dirty ? -1 : int'(third[t][7:4]);
-      if (!bwd.take(t, first, first + TX_PIPELINE_DEPTH, bei, allowed))
-        fail($sformatf("%s sent BEI %0d in transmit frame %0d (MFAS %0d), the report rule allows%s",
-                       trail_name(t), bei, record.index, record.mfas, allowed));
+      bdi = record.dirty ? -1 : int'(third[t][3]);
+      if (!bwd.take(t, first, first + TX_PIPELINE_DEPTH, bei, bdi, allowed))
+        fail($sformatf(
+             "%s sent BEI/BIAE %0d and BDI %0d in transmit frame %0d (MFAS %0d), the report rule allows%s",
+             trail_name(t), bei, bdi, record.index, record.mfas, allowed));
       bwd_checked++;
     end
   endfunction

@@ -15,6 +15,7 @@
 `include "tests/tx_reset.svh"
 `include "tests/tx_apb_map.svh"
 `include "tests/tx_bdi_biae.svh"
+`include "tests/tx_biae_take.svh"
 
 function automatic bdo_test_base create_tx_test(input string name, input virtual bdo_tb_if vif,
                                                 input bdo_cfg_t cfg);
@@ -29,6 +30,7 @@ function automatic bdo_test_base create_tx_test(input string name, input virtual
   tx_reset reset;
   tx_apb_map apb_map;
   tx_bdi_biae bdi_biae;
+  tx_biae_take biae_take;
   case (name)
     "tx_overhead", "tx_overhead_modes": begin
       overhead = new(name, vif, cfg);
@@ -73,6 +75,10 @@ function automatic bdo_test_base create_tx_test(input string name, input virtual
     "tx_bdi_biae": begin
       bdi_biae = new(name, vif, cfg);
       return bdi_biae;
+    end
+    "tx_biae_take": begin
+      biae_take = new(name, vif, cfg);
+      return biae_take;
     end
     default: return null;
   endcase
