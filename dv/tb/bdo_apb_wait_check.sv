@@ -21,7 +21,7 @@ module bdo_apb_wait_check
   bit          latch_overlap;
   longint      latch_end;
   longint      checked;
-  int unsigned longest                                                        [apb_access_e];
+  int unsigned longest    [apb_access_e];
 
   function automatic bit trail_slot(input slot_id_e id);
     return id inside {SLOT_SM, SLOT_PM, SLOT_TCM1, SLOT_TCM2, SLOT_TCM3, SLOT_TCM4, SLOT_TCM5,
@@ -35,7 +35,8 @@ module bdo_apb_wait_check
     if (kind == APB_COUNTER_READ && latch_overlap && latch_end + COUNTER_AFTER_LATCH_CYCLES > limit)
       limit = latch_end + COUNTER_AFTER_LATCH_CYCLES;
     if (waits < longint'(apb_wait_min(kind)) || complete > limit)
-      $fatal(1, "%s at 0x%04h started in cycle %0d after reset and waited %0d cycles, %0d to %0d allowed%s",
+      $fatal(1,
+             "%s at 0x%04h started in cycle %0d after reset and waited %0d cycles, %0d to %0d allowed%s",
              apb_access_name(kind), apb_req.paddr, start, waits, apb_wait_min(kind), limit - start,
              latch_overlap ? " (one-second latch during the access)" : "");
     checked++;
@@ -78,7 +79,8 @@ module bdo_apb_wait_check
 
   final begin
     static string summary = "";
-    foreach (longest[kind]) summary = {summary, $sformatf(", %s %0d", apb_access_name(kind), longest[kind])};
+    foreach (longest[kind])
+      summary = {summary, $sformatf(", %s %0d", apb_access_name(kind), longest[kind])};
     $display("APB WAITS: %0d transfers within their bounds, longest waits%s", checked, summary);
   end
 
