@@ -204,6 +204,9 @@ given. Every test of the lists appears in this table.
        ``rx_stopped_line``, ``review_stopped_line``
    * - Backward information (BEI once, BIAE, BDI)
      - ``tx_bei`` (also with ``+dense``), ``tx_bdi_biae``,
+       ``tx_biae_take`` (dIAE declared and cleared on SM and one TCM level
+       under BIP errors, so that BIAE bytes take unsent counts, with every
+       BEI/BIAE nibble and BDI bit against the model),
        ``review_stopped_line``
    * - Backward-report rule at differing receive and transmit rates
      - ``review_bei_rates``, ``review_bei_rates_wide``,
@@ -239,8 +242,17 @@ given. Every test of the lists appears in this table.
      - ``review_sticky_race``, ``tx_apb_map``, ``review_reset_traffic``,
        ``trail_engine/registers``, ``trail_engine/reg_sweep``
    * - Shared RAM arbitration and the clear walk
-     - ``tx_apb_map`` (RAM collisions), ``apb_ram_after_reset``,
+     - ``tx_apb_map`` (RAM collisions), ``apb_ram_after_reset`` (reads and
+       writes whose access phase starts in cycle 0 or 1),
        ``formal_ram_arb/random``
+   * - APB wait bounds
+     - the APB monitor of ``tb_top`` (``dv/tb/bdo_apb_wait_check.sv``) in
+       every test: each transfer's wait against the bound that
+       :doc:`interface` gives for its kind of access and build, counted from
+       the first access cycle, with the largest figure where the document
+       gives a range. A counter read during a one-second latch is held only
+       to 12 cycles after the latch ends, which is looser than the
+       document's figure.
    * - Reset and quiet ports
      - ``rx_reset``, ``tx_reset``, ``reset_mid_traffic`` (reset values,
        RAM clear and FIFOs after a reset in traffic, and transfers on every
@@ -497,6 +509,12 @@ Known gaps
   ``tx_bdi_biae`` checks BIAE and BDI against fixed values only, so the
   specification's rule that a byte sent with BIAE takes and loses the unsent
   count is not checked by any test.
+* ``tx_biae_take`` allows either order when a backward report and a take
+  fall in overlapping windows, so the rule that a report in the cycle of a
+  take is kept for the next byte is allowed rather than enforced.
+* The client signal fail of words in flight at a trail mode write is not
+  compared, because the model takes the new mode a cycle or two after the
+  block does.
 * ``review_sticky_race`` never puts the differing TTI byte at index 63, and
   its trails run in monitor mode, so the consequent actions of dTIM are not
   part of it.
