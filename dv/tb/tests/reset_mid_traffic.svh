@@ -186,11 +186,11 @@ class reset_mid_traffic extends bdo_test_base;
     case (round)
       0: begin
         env.apb.transfer(1'b1, last_walked_word(), FIRST_RAM_WORD, data, slave_error);
-        check_ram_wait("RAM-window write", slave_error, clear);
+        check_ram_wait("RAM-window write", 1'b1, slave_error, clear);
       end
       1: begin
         env.apb.transfer(1'b0, last_walked_word(), '0, data, slave_error);
-        check_ram_wait("RAM-window read", slave_error, clear);
+        check_ram_wait("RAM-window read", 1'b0, slave_error, clear);
         if (data != '0)
           env.fail($sformatf("RAM-window read in the first cycle after reset returned %08h, written before the reset",
                              data));
@@ -222,11 +222,12 @@ class reset_mid_traffic extends bdo_test_base;
   endtask
 
   // A RAM-window access waits for the whole clear walk
-  function void check_ram_wait(input string what, input bit slave_error, input int unsigned clear);
+  function void check_ram_wait(input string what, input bit write, input bit slave_error,
+                               input int unsigned clear);
     int unsigned waited = env.apb.last_wait_cycles;
     if (slave_error)
       env.fail($sformatf("%s in the first cycle after reset returned PSLVERR", what));
-    if (waited + 2 < clear || waited > clear + RAM_WINDOW_WAIT)
+    if (waited + 2 < clear || waited > ram_window_done_after_reset(env.cfg, write))
       env.fail($sformatf("%s in the first cycle after reset waited %0d cycles, clear walk %0d",
                          what, waited, clear));
   endfunction
