@@ -4,6 +4,11 @@ Beidaihe-OTN is an OTU4 framer and ODU4 overhead processor for both
 directions of one client port, on a 320-bit word and one core clock of
 2.5 ns. It is written in SystemVerilog for the ASAP7 flow.
 
+This is release 1.0. It has every feature listed below, meets the area
+target, and passes `make pnr` on ASAP7 with the default build placed and
+routed whole. The known issues at the end are limitations, not data
+corruption or hangs.
+
 ```
              +------------------------------- bdo_top ----------------------------------+
  line_rx --->| bdo_line_rx --> bdo_oh_extract --> bdo_trail_engine --> bdo_consequent    |
@@ -75,7 +80,7 @@ the data of those tests.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make synth` | OpenROAD flow synthesis on ASAP7 for the three builds, with area and pre-placement timing |
 | `make breakdown` | the two SM/PM builds synthesized with the hierarchy kept, for per-module areas |
-| `make pnr` | placement and routing of the default build, with the figures read by `syn/pnr_report.py` (outside CI) |
+| `make pnr` | placement and routing of the default build, whole, with the figures read by `syn/pnr_report.py` (outside CI) |
 | `make netlist-sim` | the default build's netlist from `make synth` in Icarus, from an all-X start, in loopback (outside CI) |
 
 Simulation uses Verilator 5.052 and Icarus Verilog 13. Synthesis and layout
@@ -99,7 +104,22 @@ its reason.
 | branch coverage of rtl/ | 99.8% (657 of 658) | `make coverage` |
 | cover points hit | 185 of 185, none excluded | `make coverage` |
 | mutants (deliberate test bugs), 30 rows, half in control logic | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason (M027) | `make mutants` |
+| layout of the default build, placed and routed whole | 40,610 standard cells, 39,437 nets routed, 0 unrouted, 0 router DRC violations | `make pnr` |
+| worst setup and hold slack at 2.5 ns, slow corner (WC), after routing | +910.9 ps and +62.3 ps | `make pnr` |
+| worst setup and hold slack at 2.5 ns, fast corner (BC), after routing | +1,431.4 ps and +12.5 ps | `make pnr` |
+| total cell area of the default build after layout | 6,429.3 um2 (5,507.9 standard cells), 42.2% utilization | `make pnr` |
+| layout run time and peak memory on 8 cores | 117 minutes, 16.0 GB | `make pnr` |
 | netlist simulation of the default build, loopback from an all-X start | passes (30 transmit frames, every control output known from reset exit) | `make netlist-sim` |
+
+The layout run takes the synthesis config and SDC, with separate minimum and
+maximum delays on every port, counted from the clock as it reaches the
+registers. The slack figures include the recovery and removal checks of the
+asynchronous resets after clock-tree synthesis. The only timing exception is
+the false path from the `rst_n` port, whose release is timed from the reset
+synchronizer onward. The fast-corner hold margin is the smallest figure. Its
+worst path ends at a register-file macro, whose clock pin sees more clock
+delay than the flops that launch into it.
+
 The area target is met by a small margin. Changes of a few cells move the
 flat synthesis by about 20 um2 in either direction, which is about 0.005 of
 the ratio.
@@ -131,15 +151,6 @@ synthesis increment is 638.9 um2.
 
 ## Known issues
 
-- `make pnr` has passed only on the design before the area rework, so this
-  is not a release. That run (default build, routed whole, 45,415 cells,
-  42.1% utilization, 162 minutes and 16.9 GB) routed every net with no
-  router DRC violation, with setup and hold slack of +883.4 and +46.4 ps at
-  the slow corner and +1,454.4 and +13.1 ps at the fast corner, and 7,262.9
-  um2 total area. It needed the port delays counted from the clock at the
-  registers (`syn/constraint.sdc`). No layout run of the reworked design has
-  finished. The fast-corner hold margin is small, because the RAM macros'
-  clock pins see up to 433 ps of clock delay against about 200 ps for flops.
 - When the line stops in mid-frame for more than 1,024 cycles while the
   receiver stays in frame, the sequencer runs a pass of every trail in the
   gap, and the pass starts a new frame for it. The trails of the rows that
