@@ -163,6 +163,19 @@ synthesis increment is 638.9 um2.
   the model. Running no pass when no strobe is pending would remove the common
   case, but it changes the RTL after the layout run, so it is left for a later
   release.
+- A new client response latency written to `TX_CTRL` is taken only after
+  L + 1 cycles without a transmit slot, so under a steady gapped slot pattern
+  it waits for the line to stop. No status bit shows the latency in use.
+  `doc/interface.rst` states the rule, and no test checks it.
+- A counter read during a one-second latch with the line stopped holds APB
+  for up to 1,104 cycles, as `doc/interface.rst` states. The testbench holds
+  such a read only to 12 cycles after the latch ends, not to that figure.
+- Testbench tolerances: client signal fail is not compared on the words in
+  flight at a trail mode write, because the model takes the new mode a cycle
+  or two after the block, and `tx_biae_take` accepts either order when a
+  backward report and a transmit take fall in overlapping windows. The 2 s
+  line stop of design review case R5 is simulated as a stop of a few
+  thousand cycles.
 - The cover run of the slot-service proof (`make formal`) reaches a latching
   no-frame pass and a row-3 group during it only from the state after a fixed
   1,026-cycle prefix simulated from reset, because the pass needs 1,024 idle
