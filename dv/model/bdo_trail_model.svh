@@ -402,6 +402,11 @@ class bdo_trail_model extends bdo_rx_model;
     return tim_mask[t][2];
   endfunction
 
+  // A byte that differs from the expected TTI in a field the mask selects
+  function bit masked_mismatch(input int t, input int index, input logic [7:0] value);
+    return compared(t, index) && value != expected_tti[t][index];
+  endfunction
+
   function void tti_frame(input int t, input logic [7:0] received, inout logic tim);
     int index = int'(current.mfas) % TTI_BYTES;
 
@@ -421,9 +426,8 @@ class bdo_trail_model extends bdo_rx_model;
       logic [7:0] previous = just_swapped[t] ? accepted_bank[t][index] : received_bank[t][index];
       if (received != previous) tti_changed[t] = 1'b1;
       if (received != accepted_bank[t][index]) tti_differs[t] = 1'b1;
-      if (compared(t, index) && received != expected_tti[t][index]) received_mismatch[t] = 1'b1;
-      if (compared(t, index) && accepted_bank[t][index] != expected_tti[t][index])
-        accepted_mismatch[t] = 1'b1;
+      if (masked_mismatch(t, index, received)) received_mismatch[t] = 1'b1;
+      if (masked_mismatch(t, index, accepted_bank[t][index])) accepted_mismatch[t] = 1'b1;
       received_bank[t][index] = received;
     end
     slot_flags_after[t] = {accepted_mismatch[t], received_mismatch[t]};
@@ -458,8 +462,8 @@ class bdo_trail_model extends bdo_rx_model;
     logic [1:0] flags = slot_flags_before[t];
     tim_mask[t] = value;
     if (!slot_compared[t] || index < 0) return 1'b1;
-    if (compared(t, index) && slot_received[t] != expected_tti[t][index]) flags[0] = 1'b1;
-    if (compared(t, index) && slot_accepted[t] != expected_tti[t][index]) flags[1] = 1'b1;
+    if (masked_mismatch(t, index, slot_received[t])) flags[0] = 1'b1;
+    if (masked_mismatch(t, index, slot_accepted[t])) flags[1] = 1'b1;
     if (slot_closed[t]) return flags == slot_flags_after[t];
     received_mismatch[t] = flags[0];
     accepted_mismatch[t] = flags[1];
