@@ -2,6 +2,7 @@
 
 module bdo_apb_wait_check
   import bdo_pkg::*;
+  import bdo_model_pkg::*;
   import bdo_tb_pkg::*;
 (
     input logic     clk,
@@ -22,11 +23,6 @@ module bdo_apb_wait_check
   longint      latch_end;
   longint      checked;
   int unsigned longest    [apb_access_e];
-
-  function automatic bit trail_slot(input slot_id_e id);
-    return id inside {SLOT_SM, SLOT_PM, SLOT_TCM1, SLOT_TCM2, SLOT_TCM3, SLOT_TCM4, SLOT_TCM5,
-                      SLOT_TCM6};
-  endfunction
 
   function automatic void check(input longint complete);
     apb_access_e kind = apb_access_kind(apb_req.paddr, apb_req.pwrite, apb_rsp.pslverr);
@@ -55,7 +51,7 @@ module bdo_apb_wait_check
       if (edges_out_of_reset < 3) edges_out_of_reset++;
       if (edges_out_of_reset == 2) now = 0;
       else if (edges_out_of_reset == 3) begin
-        if (slot.start && slot.latch && trail_slot(slot.id)) latch_open = 1;
+        if (slot.start && slot.latch && trail_of_slot(slot.id) >= 0) latch_open = 1;
         if (apb_req.psel && apb_req.penable) begin
           if (!active) begin
             active = 1;

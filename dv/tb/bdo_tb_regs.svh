@@ -70,12 +70,15 @@ typedef enum int {
 
 function automatic apb_access_e apb_access_kind(input logic [APB_ADDR_W-1:0] address,
                                                 input bit write, input bit slave_error);
-  logic [APB_ADDR_W-1:0] word = address & ~APB_ADDR_W'(3);
-  bit slot_held = (word >= 16'h0240 && word < 16'h0260) || (word >= 16'h0540 && word < 16'h0560) ||
-                  (word >= 16'h05C0 && word < 16'h05E0);
+  int unsigned word = int'(address & ~APB_ADDR_W'(3));
+  bit slot_held = (word >= REG_TIM_MASK && word < REG_TIM_MASK + 4 * MAX_TRAILS) ||
+                  (word >= REG_DEFECT_STICKY && word < REG_DEFECT_STICKY + 4 * MAX_TRAILS) ||
+                  (word >= REG_DEFECT_MASK && word < REG_DEFECT_MASK + 4 * MAX_TRAILS);
   if (slave_error) return APB_REGISTER;
-  if (word >= 16'h1000 && word < 16'h1C00) return write ? APB_RAM_WRITE : APB_RAM_READ;
-  if (word >= 16'h0800 && word < 16'h0840 && !write) return APB_COUNTER_READ;
+  if (word >= REG_RAM_WINDOW && word < REG_RAM_WINDOW + RAM_MACROS_MAX * RAM_MACRO_WORDS)
+    return write ? APB_RAM_WRITE : APB_RAM_READ;
+  if (word >= REG_NEAR_END_COUNT && word < REG_NEAR_END_COUNT + 8 * MAX_TRAILS && !write)
+    return APB_COUNTER_READ;
   if (slot_held) return write ? APB_SLOT_HELD_WRITE : APB_SLOT_HELD_READ;
   return APB_REGISTER;
 endfunction

@@ -45,14 +45,14 @@ class review_pass_row3 extends review_realign_latch;
       #0.3ns;
       if (env.model.fword == ROW3_WORD && last_fword != ROW3_WORD) row3_cycle = env.cycle;
       last_fword = env.model.fword;
-      if (vif.slot.start && slot_trail(vif.slot.id) >= 0) begin
+      if (vif.slot.start && trail_of_slot(vif.slot.id) >= 0) begin
         if (env.verbose && tracing)
           $display("cycle %0d: %s slot, overhead %0d, latch %0d", env.cycle,
-                   trail_name(slot_trail(vif.slot.id)), vif.slot.overhead, vif.slot.latch);
+                   trail_name(trail_of_slot(vif.slot.id)), vif.slot.overhead, vif.slot.latch);
         if (!vif.slot.overhead) begin
           if (pass_first < 0) pass_first = env.cycle;
           pass_last = env.cycle;
-        end else if (row3_trail[slot_trail(vif.slot.id)] && group_start < 0) begin
+        end else if (row3_trail[trail_of_slot(vif.slot.id)] && group_start < 0) begin
           group_start = env.cycle;
         end
       end

@@ -22,19 +22,6 @@ class review_realign_latch extends trail_test_base;
     env.model = review_model;
   endfunction
 
-  function int slot_trail(input slot_id_e id);
-    case (id)
-      SLOT_SM:   return 0;
-      SLOT_PM:   return 1;
-      SLOT_TCM1: return 2;
-      SLOT_TCM2: return 3;
-      SLOT_TCM3: return 4;
-      SLOT_TCM4: return 5;
-      SLOT_TCM5: return 6;
-      SLOT_TCM6: return 7;
-      default:   return -1;
-    endcase
-  endfunction
 
   // A latching group must have served every trail when the next one starts
   function void close_group();
@@ -53,7 +40,7 @@ class review_realign_latch extends trail_test_base;
     int t;
     latched_pulses += vif.counters_latched;
     if (!vif.slot.start) return;
-    t = slot_trail(vif.slot.id);
+    t = trail_of_slot(vif.slot.id);
     if (t < 0) return;
     if (t == 0) begin
       close_group();

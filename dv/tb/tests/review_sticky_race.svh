@@ -82,19 +82,6 @@ class review_sticky_race extends trail_test_base;
     foreach (phase_cycle[m]) phase_cycle[m] = -1;
   endfunction
 
-  function int trail_of_slot(input slot_id_e id);
-    case (id)
-      SLOT_SM:   return 0;
-      SLOT_PM:   return 1;
-      SLOT_TCM1: return 2;
-      SLOT_TCM2: return 3;
-      SLOT_TCM3: return 4;
-      SLOT_TCM4: return 5;
-      SLOT_TCM5: return 6;
-      SLOT_TCM6: return 7;
-      default:   return -1;
-    endcase
-  endfunction
 
   // Mask bits of the defects the level has
   function logic [7:0] own_defects(input int t);

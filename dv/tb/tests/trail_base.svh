@@ -192,9 +192,7 @@ class trail_test_base extends bdo_test_base;
   function void check_cycle();
     longint now = env.cycle;
 
-    if (vif.slot.start && vif.slot.id inside {SLOT_SM, SLOT_PM, SLOT_TCM1, SLOT_TCM2, SLOT_TCM3,
-                                                SLOT_TCM4, SLOT_TCM5, SLOT_TCM6})
-      last_trail_slot = now;
+    if (vif.slot.start && trail_of_slot(vif.slot.id) >= 0) last_trail_slot = now;
 
     if (env.model.lof != model_lof || env.model.lom != model_lom) begin
       last_align_change = now;

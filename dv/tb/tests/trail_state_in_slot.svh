@@ -13,19 +13,6 @@ class trail_state_in_slot extends trail_random;
     foreach (slot_start[t]) slot_start[t] = NO_SLOT;
   endfunction
 
-  function int slot_trail(input slot_id_e id);
-    case (id)
-      SLOT_SM: return 0;
-      SLOT_PM: return 1;
-      SLOT_TCM1: return 2;
-      SLOT_TCM2: return 3;
-      SLOT_TCM3: return 4;
-      SLOT_TCM4: return 5;
-      SLOT_TCM5: return 6;
-      SLOT_TCM6: return 7;
-      default: return -1;
-    endcase
-  endfunction
 
   // A change of the raw defect flops is a state change of the trail. It must
   // show within the cycles of the trail's last slot, counted from its start.
@@ -33,8 +20,8 @@ class trail_state_in_slot extends trail_random;
     foreach (state_seen[t]) state_seen[t] = vif.status.raw[t];
     forever begin
       env.wait_cycles(1);
-      if (vif.slot.start && slot_trail(vif.slot.id) >= 0)
-        slot_start[slot_trail(vif.slot.id)] = env.cycle;
+      if (vif.slot.start && trail_of_slot(vif.slot.id) >= 0)
+        slot_start[trail_of_slot(vif.slot.id)] = env.cycle;
       for (int t = 0; t < trails(); t++) begin
         trail_defects_t now_state = vif.status.raw[t];
         longint         delay = env.cycle - slot_start[t];
