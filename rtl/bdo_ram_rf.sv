@@ -31,6 +31,18 @@ module bdo_ram_rf #(
         .wdata_in (wdata),
         .wmask_in (wmask)
     );
+  end else if (WIDTH == 64 && DEPTH == 64) begin : g_64x64
+    fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .ren_in   (read),
+        .raddr_in (raddr),
+        .rdata_out(rdata),
+        .wclk     (clk),
+        .wen_in   (write),
+        .waddr_in (waddr),
+        .wdata_in (wdata),
+        .wmask_in (wmask)
+    );
   end else begin : g_unsupported
     $error("bdo_ram_rf: no platform macro for WIDTH %0d DEPTH %0d", WIDTH, DEPTH);
   end

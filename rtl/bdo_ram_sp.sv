@@ -34,6 +34,15 @@ module bdo_ram_sp #(
         .clk    (clk),
         .ce_in  (ce)
     );
+  end else if (WIDTH == 20 && DEPTH == 64) begin : g_64x20
+    fakeram_64x20 u_macro (
+        .rd_out (rdata),
+        .addr_in(addr),
+        .we_in  (we),
+        .wd_in  (wdata),
+        .clk    (clk),
+        .ce_in  (ce)
+    );
   end else begin : g_unsupported
     $error("bdo_ram_sp: no platform macro for WIDTH %0d DEPTH %0d", WIDTH, DEPTH);
   end

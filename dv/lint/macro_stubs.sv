@@ -38,6 +38,29 @@ module fakeram7_64x25 (
 );
 endmodule
 
+module fakeregfile_64x64 (
+  input  logic        rclk,
+  input  logic        ren_in,
+  input  logic [ 5:0] raddr_in,
+  output logic [63:0] rdata_out,
+  input  logic        wclk,
+  input  logic        wen_in,
+  input  logic [ 5:0] waddr_in,
+  input  logic [63:0] wdata_in,
+  input  logic [63:0] wmask_in
+);
+endmodule
+
+module fakeram_64x20 (
+  output logic [19:0] rd_out,
+  input  logic [ 5:0] addr_in,
+  input  logic        we_in,
+  input  logic [19:0] wd_in,
+  input  logic        clk,
+  input  logic        ce_in
+);
+endmodule
+
 module ICGx1_ASAP7_75t_R (
   input  logic CLK,
   input  logic ENA,
