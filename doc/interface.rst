@@ -616,3 +616,256 @@ the order is free and a testbench must accept either result.
 * Every register is read in one cycle, so a status register is never torn. A
   status value and its sticky bits are read in different transfers, and a
   change between them is kept by the sticky bit.
+
+OTL4.4 multilane block
+----------------------
+
+``bdo_otl_top`` has the same clock, reset and APB conventions as the framer.
+It carries one OTU4 between the four-lane gearbox and the RS FEC, and its
+rules are in the OTL part of :doc:`specification`. Its registers are a
+separate APB4 slave with 32-bit data and a 16-bit byte address, and it has its
+own interrupt line. The port groups are packed structs whose types are type
+parameters of ``bdo_otl_top``, and the defaults come from ``bdo_otl_pkg`` and
+``bdo_pkg``.
+
+OTL ports
+~~~~~~~~~
+
+================================  ===  ====  ==========================================
+port and field                    dir  bits  meaning
+================================  ===  ====  ==========================================
+``clk``                           in   1     core clock, 400 MHz
+``rst_n``                         in   1     asynchronous reset, active low
+``lane_rx[p].valid``              in   1     a word of physical lane p is present
+``lane_rx[p].data``               in   80    physical lane word, first bit in bit 79
+``otu_rx.valid``                  out  1     a rebuilt OTU4 word is present
+``otu_rx.data``                   out  320   OTU4 word, first byte in bits [319:312]
+``otu_rx.sof``                    out  1     word 0 of a frame
+``lane_tx_slot``                  in   1     the gearbox will take one word of each lane
+``lane_tx.valid``                 out  1     four lane words are present
+``lane_tx.data[p]``               out  80    word of physical lane p, first bit in bit 79
+``otu_tx_slot``                   out  1     request for one OTU4 word
+``otu_tx.valid``                  in   1     answer to the slot ``TX_LATENCY`` cycles earlier
+``otu_tx.data``                   in   320   OTU4 word, first byte in bits [319:312]
+``otu_tx.sof``                    in   1     word 0 of a frame
+``apb_req``                       in         APB4 request, as for the framer (`Ports`_)
+``apb_rsp``                       out        APB4 response, as for the framer
+``one_second``                    in   1     performance-monitoring strobe
+``irq``                           out  1     interrupt, active-high level
+================================  ===  ====  ==========================================
+
+The physical lane index p runs from 0 to 3, and ``lane_rx[3]`` and
+``data[3]`` take the most significant bits of their packed arrays. Receive
+position ``5p + q`` is bit position q of physical lane p, and logical lane l
+of the transmit side is sent at position ``l mod 5`` of physical lane
+``l div 5``.
+
+* ``lane_rx`` has no backpressure. Each physical lane has its own ``valid``,
+  and every word with ``valid`` high is taken.
+* ``otu_rx`` has no backpressure. It carries words only while the block is
+  aligned, in order and at most one per cycle.
+* Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
+  word must come back on ``otu_tx`` exactly ``TX_LATENCY`` cycles later.
+  ``lane_tx`` follows each slot after a fixed number of cycles (see
+  :doc:`specification`).
+* ``one_second`` is sampled in each cycle and should be a one-cycle pulse. It
+  latches the lane error counters (`OTL error counters`_).
+* ``irq`` is a registered level, the OR of all sticky bits ANDed with their
+  mask bits. It rises two cycles after the status change or event that sets
+  an enabled sticky bit, and it falls in the cycle after the PREADY of the
+  write that clears the last enabled sticky bit or disables it.
+
+OTL reset
+~~~~~~~~~
+
+The reset passes through the framer's synchronizer, and cycle 0 is defined as
+for the framer (`Reset`_). Until cycle 0 no input is taken, and the outputs
+are these.
+
+=================  =======================================
+output             value in reset
+=================  =======================================
+``otu_rx``         ``valid`` and ``sof`` low
+``lane_tx``        ``valid`` low
+``otu_tx_slot``    low, and no slot is taken
+``apb_rsp``        ``pready``, ``prdata`` and ``pslverr`` low
+``irq``            low
+=================  =======================================
+
+A reset drops everything in flight. An APB transfer in its access phase gets
+no PREADY and must be started again. Every lane restarts its search, the
+block leaves alignment, the counts and sticky bits clear and every register
+returns to its reset value. From cycle 0 every input is taken, and an APB
+access whose access phase starts in cycle 0 is accepted.
+
+The error counters sit in RAM, so a walk writes zero into every counter row of
+both counter banks in cycles 0 to 63. Counter reads and the first latch wait
+for it, and error pulses in those cycles are held and counted after it.
+
+Every position starts in OOF and OOR and the block starts out of alignment.
+``LANE_STATUS`` therefore reads 0x00000005 and ``BLOCK_STATUS`` 0x00000002
+after reset, and from cycle 1 ``LANE_STICKY`` of every position reads
+0x00000005 and ``BLOCK_STICKY`` reads 0x00000002.
+
+OTL register map
+~~~~~~~~~~~~~~~~
+
+Offsets are byte addresses from the base of the OTL slave. Every register is
+32 bits wide at a word-aligned offset, and ``paddr[1:0]`` is ignored. Writes
+use ``pstrb``, and a byte lane whose strobe is low is left unchanged. Bits not
+listed read as zero and ignore writes, and a write returns ``prdata`` zero.
+The access types RW, RO and W1C mean what they mean for the framer
+(`Register map`_). The C header ``include/bdo_otl_regs.h`` gives every
+offset, field mask and shift and the reset values, with the prefix
+``BDO_OTL_``.
+
+An access returns PSLVERR, with ``prdata`` zero and nothing written, when its
+offset is not in the map, or when it writes an RO register, whatever
+``pstrb`` is. In the per-position arrays, position p sits at the array base
+plus ``4p``, and the offsets of positions 20 to 31 are not in the map.
+
+=============  ============  ======  ==========  ============================================
+offset         name          access  reset       fields
+=============  ============  ======  ==========  ============================================
+0x0000         ID            RO      0xBD010100  BLOCK [31:16] = 0xBD01, MAJOR [15:8] = 1,
+                                                 MINOR [7:0] = 0
+0x0004         BUILD         RO      build       ERROR_COUNT_BITS [4:0], LLM_RESTORE [8],
+                                                 LLM_INSERT [9]
+0x0100         FRAME_CTRL    RW      0x000001D3  PERIOD [9:0] = 467 cycles
+0x0104         LANE_CTRL     RW      0x0A0A0A0A  LOF_PERIODS [11:0] = 2570,
+                                                 LOR_PERIODS [27:16] = 2570
+0x0108         ALIGN_CTRL    RW      0x003F0A0A  LOL_PERIODS [11:0] = 2570,
+                                                 HIGH_SKEW [23:16] = 63 lane words
+0x010C         LLM_CTRL      RW      build       RESTORE [0], INSERT [1]
+0x0110         TX_CTRL       RW      0x00000000  LATENCY [5:0]
+0x0200         BLOCK_STATUS  RO      0x00000002  ALIGNED [0], OOL [1], LOL [2], HIGH_SKEW [3]
+0x0280 + 4p    LANE_STATUS   RO      0x00000005  OOF [0], LOF [1], OOR [2], LOR [3],
+                                                 OOLLM [4], OOMFAS [5], IF [7],
+                                                 NUMBER [12:8], NUMBER_VALID [15]
+0x0300 + 4p    LANE_SKEW     RO      0x00000000  WORDS [7:0]
+0x0400         BLOCK_STICKY  W1C     0           ALIGNED [0], OOL [1], LOL [2],
+                                                 HIGH_SKEW [3], TX_MISSING [8],
+                                                 TX_UNEXPECTED [9], TX_SOF_ERROR [10],
+                                                 COUNTERS_LATCHED [16]
+0x0480         BLOCK_MASK    RW      0           enables of BLOCK_STICKY
+0x0500 + 4p    LANE_STICKY   W1C     0           bits [5:0] of LANE_STATUS
+0x0580         LANE_MASK     RW      0           enables of LANE_STICKY, one register for
+                                                 every position
+0x0600         IRQ_SUMMARY   RO      0           LANE [19:0] (bit p is position p),
+                                                 BLOCK [24]
+0x0800 + 4p    FAS_COUNT     RO      0           COUNT, FAS errors of position p
+0x0880 + 4p    LLM_COUNT     RO      0           COUNT, LLM errors of position p
+0x0900 + 4p    MFAS_COUNT    RO      0           COUNT, MFAS errors of position p
+=============  ============  ======  ==========  ============================================
+
+``BUILD`` reads back the configuration struct ``bdo_otl_cfg_t``, which is
+0x00000310 for ``BDO_OTL_CFG_DEFAULT``. ``ERROR_COUNT_BITS`` is the width of
+the counters (8 to 20), and ``LLM_RESTORE`` and ``LLM_INSERT`` are the reset
+values of the two ``LLM_CTRL`` bits, both set in the default build.
+
+OTL configuration fields
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+* ``PERIOD`` is the frame period in core cycles, which times every 3 ms
+  integration and the stopped-lane rule.
+* ``LOF_PERIODS``, ``LOR_PERIODS`` and ``LOL_PERIODS`` are the integration
+  counts of LOF, LOR and LOL in frame periods.
+* High skew is raised while the block is aligned and the skew of a lane is
+  above ``HIGH_SKEW``. The reset value, 63 lane words, is 126 lane bytes, the
+  180 ns that 100GBASE-R optics allow.
+* ``RESTORE`` set puts OA2 back into frame byte 5 of each received frame, and
+  ``INSERT`` set writes the LLM into it on transmit.
+* ``LATENCY`` is the number of cycles from ``otu_tx_slot`` to its word on
+  ``otu_tx``.
+
+A configuration write takes effect at the end of the cycle in which it is
+decoded, the cycle before its PREADY. What each unit then does with a changed
+field mid-traffic is given in :doc:`specification`.
+
+OTL status fields
+^^^^^^^^^^^^^^^^^
+
+Status registers show their source in the cycle after the access phase
+starts, when the read is decoded.
+
+* ``OOF`` to ``OOMFAS`` are the lane alarms of the position, and ``IF`` is
+  set while it is not OOF.
+* ``NUMBER`` is the accepted logical lane number. ``NUMBER_VALID`` is set while
+  the position is neither OOF nor OOR, and ``NUMBER`` reads zero while it is
+  clear.
+* ``WORDS`` of ``LANE_SKEW`` is the skew of the position's accepted logical
+  lane in lane words, as the deskew measures it against the least advanced
+  lane. It reads zero while ``NUMBER_VALID`` is clear.
+* ``ALIGNED`` and ``OOL`` are the alignment state, ``LOL`` is dLOL and
+  ``HIGH_SKEW`` the high-skew alarm.
+
+OTL sticky bits and interrupt
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A status bit sets its sticky bit on every change, in either direction. The
+previous values reset to zero, so a status bit that is high as reset ends sets
+its sticky bit at the end of cycle 0. The transmit bits and
+``COUNTERS_LATCHED`` are event pulses.
+
+* ``TX_MISSING`` is a slot whose word did not come back, ``TX_UNEXPECTED`` a
+  word without its slot and ``TX_SOF_ERROR`` a misplaced ``sof``.
+* ``COUNTERS_LATCHED`` is set in the cycle after each latch of the error
+  counters.
+* A clear in the cycle in which the bit is set again loses, and the bit stays
+  set.
+* Bit p of ``IRQ_SUMMARY`` ``LANE`` is set while position p has a sticky bit
+  set whose ``LANE_MASK`` bit is set. ``BLOCK`` is the same for
+  ``BLOCK_STICKY`` and ``BLOCK_MASK``. ``irq`` is the registered OR of the
+  summary.
+
+OTL error counters
+~~~~~~~~~~~~~~~~~~
+
+Each position has three counters, of its FAS, LLM and MFAS errors. They are
+``ERROR_COUNT_BITS`` wide (16 in the default build) and saturate at all
+ones. Software reads the value of the last latch, and the counters read zero
+until the first latch.
+
+* The latch is made in the cycle after a ``one_second`` pulse, or, if a walk
+  is running then, in the first cycle after the walk. That cycle is the latch
+  cycle. Strobes that arrive before the latch cycle merge into one latch, and
+  a strobe in the latch cycle or later leads to the next latch.
+* The latched set counts every error pulse after the previous latch cycle,
+  up to and including this one. A pulse after the latch cycle counts toward
+  the next latch.
+* ``COUNTERS_LATCHED`` of ``BLOCK_STICKY`` is set in the cycle after the latch
+  cycle.
+
+The counters sit in two ``fakeram_64x20`` banks. One accumulates while the
+other holds the latched values, and they swap roles at the latch. The bank
+that starts to accumulate is then cleared by a walk in the 64 cycles after
+the latch cycle, and a strobe in those cycles is held until the walk ends.
+Latches are therefore at least 65 cycles apart.
+
+A counter read makes its RAM access in its third access cycle, or later after
+reset (below). A read whose RAM access falls in the latch cycle or before it
+returns the previous latched value, and one after the latch cycle returns the
+new value. Each read returns one whole value. A sequence of reads across a
+latch can mix the two sets, which software can see from
+``COUNTERS_LATCHED``.
+
+OTL APB wait bounds
+~~~~~~~~~~~~~~~~~~~
+
+A wait is a cycle with PREADY low, counted from the first access-phase cycle,
+as for the framer.
+
+=========================================  ============================
+access                                     wait
+=========================================  ============================
+register, or any access that returns       2 cycles
+PSLVERR
+counter read                               4 cycles
+counter read after reset                   completes by cycle 66 at the
+                                           latest
+=========================================  ============================
+
+The latch and the clear walk never hold up a counter read, because the read
+uses the bank that holds the latched values. Only the walk after reset does.
+A counter read whose access phase starts in cycle 62 or earlier completes in
+cycle 66, and a later one waits 4 cycles.
