@@ -7,6 +7,9 @@ TOP := bdo_top
 RTL_LIST := rtl/bdo.f
 MACRO_STUBS := dv/lint/macro_stubs.sv
 MACROS := fakeregfile_128x64 fakeram_512x8 fakeram7_64x25 ICGx1_ASAP7_75t_R
+OTL_TOP := bdo_otl_top
+OTL_RTL_LIST := rtl/bdo_otl.f
+OTL_MACROS := fakeregfile_64x64 fakeram_64x20 ICGx1_ASAP7_75t_R
 
 # SHIPPED BUILDS
 BUILDS := default smpm_tcm smpm
@@ -18,11 +21,17 @@ cfg_smpm := BDO_CFG_SMPM
 CI_MUTANT_UNITS := line_rx scrambler rx_client trail_engine oh_channels tx ram_arb regs
 UNITS ?= $(CI_MUTANT_UNITS)
 
-.PHONY: all lint elab test coverage synth breakdown pnr netlist-sim mutants clean
+.PHONY: all lint elab test coverage synth breakdown pnr netlist-sim mutants model clean
 all: lint elab test
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS) otl) $(addprefix lint-slang-,$(BUILDS) otl)
+
+lint-verilator-otl:
+	verilator --lint-only -Wall -f $(OTL_RTL_LIST) $(MACRO_STUBS) --top-module $(OTL_TOP)
+
+lint-slang-otl:
+	slang -Werror -f $(OTL_RTL_LIST) $(MACRO_STUBS) --top $(OTL_TOP)
 
 lint-verilator-%:
 	verilator --lint-only -Wall -DBDO_BUILD=$(cfg_$*) -f $(RTL_LIST) $(MACRO_STUBS) --top-module $(TOP)
@@ -33,15 +42,17 @@ lint-slang-%:
 # ELABORATION
 # Elaboration reads the design as synthesis does (SYNTHESIS defined, assertions
 # ignored) and then looks for latches, loops and bad drivers.
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS) otl)
 
+elab-otl: elab_read = $(addprefix --blackboxed-module ,$(OTL_MACROS)) -f $(OTL_RTL_LIST)
+elab-otl: elab_top = $(OTL_TOP)
+elab-%: elab_read ?= -DBDO_BUILD=$(cfg_$*) $(addprefix --blackboxed-module ,$(MACROS)) -f $(RTL_LIST)
+elab-%: elab_top ?= $(TOP)
 elab-%:
 	mkdir -p $(BUILD_DIR)/elab
 	yosys -q -l $(BUILD_DIR)/elab/$*.log -p " \
-	  read_slang -DBDO_BUILD=$(cfg_$*) --ignore-assertions \
-	    $(addprefix --blackboxed-module ,$(MACROS)) \
-	    -f $(RTL_LIST) $(MACRO_STUBS) --top $(TOP); \
-	  hierarchy -check -top $(TOP); \
+	  read_slang --ignore-assertions $(elab_read) $(MACRO_STUBS) --top $(elab_top); \
+	  hierarchy -check -top $(elab_top); \
 	  proc; \
 	  flatten; \
 	  check -assert; \
@@ -93,6 +104,8 @@ synth-%:
 	$(flow) run RUN_SCRIPT=$(CURDIR)/syn/report.tcl > $(SYN_DIR)/$*/report.log 2>&1 \
 	  || { tail -n 30 $(SYN_DIR)/$*/report.log; exit 1; }
 
+include syn/otl_synth.mk
+
 # Module areas of the two SM/PM builds with the hierarchy kept, for the TCM
 # breakdown. The flow writes them to synth_stat.txt under $(SYN_DIR)/hier.
 breakdown: breakdown-smpm_tcm breakdown-smpm
@@ -134,6 +147,22 @@ netlist-sim:
 	  $(wildcard rtl/models/*.sv) $(NETLIST) dv/netlist/tb_netlist.sv
 	vvp -n -l $(BUILD_DIR)/netlist/sim.log $(BUILD_DIR)/netlist/tb_netlist.vvp
 	grep -q '^NETLIST PASS' $(BUILD_DIR)/netlist/sim.log
+
+# MODEL CHECKING
+# Rumur models of the deskew, outside CI (Debian package rumur). A model that
+# runs past five minutes fails.
+MURPHI_MODELS := $(wildcard dv/murphi/*.m)
+model: $(addprefix model-,$(basename $(notdir $(MURPHI_MODELS))))
+
+model-%:
+	command -v rumur >/dev/null || { echo "rumur is not installed (Debian package rumur)"; exit 1; }
+	mkdir -p $(BUILD_DIR)/model
+	rumur --output $(BUILD_DIR)/model/$*.c dv/murphi/$*.m
+	gcc -O2 -mcx16 -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c -lpthread
+	timeout 300 $(BUILD_DIR)/model/$* > $(BUILD_DIR)/model/$*.log 2>&1 || { tail -n 40 $(BUILD_DIR)/model/$*.log; exit 1; }
+	grep -q 'No error found' $(BUILD_DIR)/model/$*.log
+	! grep 'hit 0 times' $(BUILD_DIR)/model/$*.log
+	grep 'states,' $(BUILD_DIR)/model/$*.log
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -818,3 +818,275 @@ latched FEC value is cleared. The receiver starts in OOF and OOM with dLOF and
 dLOM clear, and every other defect is clear. The counter RAM walk and the byte
 RAM clear walk (above) then bring the trail state, the trail counters and the
 shared RAM to their reset contents.
+
+OTL4.4 multilane block
+----------------------
+
+The OTL4.4 block (``bdo_otl_top``) sits between the four-lane SerDes gearbox
+and the RS FEC in both directions. It carries one OTU4 over 20 logical lanes,
+five of them bit-multiplexed onto each of four physical lanes, as ITU-T G.709
+Annex C lays out. The errors and alarms of the OTLk.n panel of "OTN Overhead
+Bytes" are the specification where it speaks, and G.798 fills in the rest. The
+block has its own registers (see :doc:`interface`) and shares the framer's
+clock, reset synchronizer and wrappers.
+
+Lane format
+~~~~~~~~~~~
+
+* The OTU4 frame, FEC area included, is cut into 1,020 blocks of 16 bytes.
+  Block ``k`` holds frame bytes ``16k`` to ``16k + 15`` in line order.
+* Every frame carries a logical lane marker (LLM) in its sixth FAS byte (frame
+  byte 5, 0-based, the third OA2). The LLM counts 0 to 239, one step per frame.
+  In the frame whose LLM is ``v``, block ``k`` goes to logical lane
+  ``(k + v) mod 20``. A lane therefore carries 51 blocks of each frame, and
+  block row ``b`` of a frame (blocks ``20b`` to ``20b + 19``) is exactly eight
+  320-bit words.
+* A lane sees the FAS block once in 20 frames, which is its lane frame of
+  16,320 bytes (8,160 lane words). ``LLM mod 20`` is the lane's logical lane
+  number, and successive LLMs on one lane differ by 20 modulo 240.
+* The global block index ``B = 51 v + b`` (modulo 12,240) names the same
+  moment at the far end on every lane. Deskew aligns the lanes on ``B``.
+  12,240 is a multiple of 16, so ``B mod 16`` runs on without a break at the
+  LLM wrap.
+* The MFAS byte (frame byte 6) is scrambled with the first keystream byte of
+  the frame, which is always 0xFF. The lane reads it as the received byte XOR
+  0xFF. The LLM and the other FAS bytes are not scrambled.
+* A physical lane word is 80 bits, first bit on the wire in bit 79. Bit ``j``
+  of the word, counted from bit 79, belongs to receive position ``j mod 5`` of
+  that physical lane and is bit ``15 - j div 5`` of that position's 16-bit
+  lane word, so logical lanes are sent MSB first. Receive position ``5p + q``
+  is position ``q`` of physical lane ``p``. Which logical lane arrives at which
+  position, and at which bit offset within the lane word, is found from the
+  stream.
+* The frame period is a count of core cycles (``frame_period``, 467 by
+  default), kept by one free-running counter whose tick drives every 3 ms
+  integration. The integrations count frame periods, 2,570 by default.
+
+Lane frame alignment
+~~~~~~~~~~~~~~~~~~~~
+
+Each receive position aligns its own stream, as the framer does with the line.
+
+* In OOF, every valid lane word is searched at all 16 bit offsets for OA1 OA1
+  OA2 OA2 (FAS bytes 2 to 5). A word is searched when the second word after it
+  arrives, so a match may run into those two words. The earliest match in the
+  stream becomes the candidate and restarts the lane word counter there.
+* IF is declared when OA1 OA2 OA2 (FAS bytes 3 to 5) is found again at the
+  candidate position 8,160 lane words later. Otherwise the search resumes with
+  the word after the one in which the candidate starts. No new candidate is
+  taken while one waits.
+* In IF, only the expected position is checked, with OA1 OA2 OA2. A lane frame
+  with that pattern wrong has a FAS error, and 5 consecutive ones enter OOF.
+  The lane word counter runs on through OOF.
+* Lane frame word ``n`` holds lane frame bytes ``2n`` and ``2n + 1``. The
+  check is made, and IF or OOF is entered, at the arrival of the lane word
+  that holds the first bit of lane frame word 2 when the lane frame starts in
+  bits 0 to 7 of a lane word, and of word 3 otherwise. The LLM and MFAS are
+  read at the arrival of the word that holds the first bit of lane frame word
+  4, and the LLM and MFAS errors, the acceptance or withdrawal of the lane
+  number, OOLLM and OOMFAS take effect there.
+* When OOF is entered before the LLM and MFAS of a counted lane frame are
+  read, the search resumes with the lane word that holds the first bit of its
+  MFAS byte, so they are still read.
+* A stopped physical lane is seen as such. Every ``20 x frame_period``
+  consecutive cycles without a valid word on a physical lane count, for each
+  of its five positions, as one lane frame in which the FAS, the LLM and the
+  MFAS are all wrong. Such a period counts for every state and count below and
+  rejects a waiting candidate, but it advances neither the lane word counter
+  nor the LLM flywheel and does not replace the previous LLM or MFAS, so a
+  lane that only paused keeps its place. G.798 does not cover a stopped
+  gearbox, and this rule is ours, the framer's stopped-line rule applied to
+  lanes.
+
+Lane errors
+~~~~~~~~~~~
+
+A lane frame is counted when the lane was IF before its check. The confirming
+lane frame is not counted, but its LLM and MFAS become the previous values. The
+candidate's lane frame is not counted either, and its LLM and MFAS are the
+previous values of the confirming one.
+
+* FAS error: the check pattern is wrong.
+* LLM error: the received LLM is not the previous lane frame's LLM plus 20,
+  modulo 240. An LLM of 240 or more is always an error, and so is the LLM
+  after it.
+* MFAS error: the received MFAS is not the previous lane frame's MFAS plus 20,
+  modulo 256.
+
+Each counted lane frame and each stopped period in IF therefore gives at most
+one error of each kind. The counts are latched on ``one_second`` (see
+:doc:`interface`).
+
+Lane alarms
+~~~~~~~~~~~
+
+* OOF and LOF: as above. LOF uses the framer's integrating timer on frame
+  periods with ``lof_periods``. A counter of OOF periods advances at every
+  period tick spent in OOF, and a counter of IF periods at every tick spent in
+  IF, cleared by any OOF tick. LOF is declared when the OOF counter reaches
+  ``lof_periods``. When the IF counter reaches ``lof_periods``, the OOF counter
+  is cleared and LOF, if declared, is cleared.
+* Lane number recovery. The lane is out of recovery (OOR) from reset and
+  whenever it is OOF. A lane number is the LLM modulo 20, and an LLM of 240 or
+  more has none. In OOR, a lane frame (the confirming one or a counted one)
+  whose number equals that of the lane's previous lane frame accepts it, and
+  the lane enters IR. In IR, 5 consecutive lane frames whose number differs
+  from the accepted one (a stopped period is one) enter OOR and withdraw the
+  number. A matching lane frame restarts that count. The lane frame that
+  withdraws a number accepts none, even when its number equals that of the
+  lane frame before it.
+* LOR: the same integrating timer on OOR and IR, with ``lor_periods``.
+* OOLLM: 5 consecutive counted lane frames with an LLM error declare it, and
+  the first counted lane frame without one clears it. Lane frames that are not
+  counted neither extend nor break the run.
+* OOMFAS: the same on MFAS errors.
+
+Reset and OOF never clear OOLLM or OOMFAS by themselves. Reset clears every
+alarm except OOF and OOR, which reset declares.
+
+LLM flywheel
+~~~~~~~~~~~~
+
+When a lane enters IR, its flywheel takes the LLM of the accepting lane frame.
+The flywheel then steps by one every 51 blocks (408 lane words), modulo 240,
+and never follows the received LLM while IR holds. A lane's words are passed to
+the reorder unit, tagged with the flywheel LLM ``v``, the block row ``b`` and
+the word in the block, only while the lane is IF and IR. A word is passed when
+the lane is IF and IR after the decisions made at the arrival of the lane word
+after the one that holds its first bit, so the first word passed is lane frame
+word 4 of the accepting lane frame. An errored LLM byte therefore never moves a
+lane's data.
+
+Reorder
+~~~~~~~
+
+The lane map is valid when every position is IF and IR and the 20 accepted
+numbers are distinct. Two positions that are both IF and IR with the same
+number are a duplicate. The map, the duplicate flag and the route from position
+to logical lane are registered, so they follow the lane status by one cycle.
+
+Only a valid map routes words. Each logical lane then gathers four consecutive
+lane words of a block (words 0 to 3 or 4 to 7) into a chunk, half ``h`` of
+block ``B``. A word whose place in the block does not follow the previous one
+drops the partial chunk, and gathering starts again at the next chunk boundary.
+The deskew sees the missing chunk as a block index that does not follow. A
+finished chunk waits in one hold register of its lane until the deskew takes
+it. While the map is not valid nothing is gathered, and a chunk already held
+still goes to the banks.
+
+Deskew and alignment
+~~~~~~~~~~~~~~~~~~~~
+
+Chunks are stored in ten banks of one ``fakeregfile_64x64`` each. Bank
+``(l mod 5, h)`` holds half ``h`` of logical lanes ``l mod 5``, ``+ 5``,
+``+ 10`` and ``+ 15``, 16 blocks per lane, at row ``16 (l div 5) + (r mod 16)``,
+where ``r`` counts block rows from the start row. The lanes with
+``l div 5 = g`` own the write ports of their banks in every cycle whose count
+modulo 4 is ``g``, so a held chunk is written within four cycles and no write is
+refused. Output word ``w`` of a block row reads chunks ``5w`` to ``5w + 4`` of
+the row from five different banks.
+
+We call the number of chunks a lane has written from the row being read on (from
+the start row while the block searches) its lead.
+
+* The block is out of alignment (OOL) from reset. While OOL it searches for a
+  start row. The first chunk of a frame (``b = 0``, ``h = 0``) that any lane
+  writes while no start row is chosen names the start row. A lane that writes
+  the first chunk of another frame before it has reached the start row names a
+  new start row, and the lanes that had reached the old one start over.
+* A lane reaches the start row when it writes the start row's first chunk. From
+  then on every chunk it writes must be its next one in block index and half.
+* The block starts its reader, and declares itself aligned, in the cycle after
+  the last lane reaches the start row, if no lane has a lead of more than 21
+  chunks (84 lane words). A lane that would write a 22nd chunk before that drops
+  the start row, and the search waits for the next frame boundary. No word
+  leaves before the start.
+* The block leaves alignment when the map stops being valid (any lane OOF or
+  OOR, a number change or a duplicate), when a lane that has reached the start
+  row writes a chunk that is not its next one, or when a lane with a lead of 32
+  chunks (16 block rows) writes another, which would overwrite a row not yet
+  read. It then discards what the banks hold and
+  searches again. Words still in the read pipeline are dropped, so the frame in
+  progress is cut short, and the next word to leave is word 0 of a frame after a
+  new start.
+* A word is read only when every chunk it needs was written in an earlier
+  cycle. Words leave in order, at most one per cycle, with ``sof`` on word 0 of
+  each frame. While not aligned, ``otu_rx`` carries no words.
+* When ``llm_restore`` is set (the default), frame byte 5 of word 0 leaves as
+  OA2 (0x28). Otherwise the LLM passes.
+
+The capacity follows from these rules. We count skew as the number of lane
+words by which one lane's data reach the reorder ahead of another's. It includes
+the gap difference between physical lanes, the most by which the numbers of
+valid words that two physical lanes deliver over any interval differ.
+
+* The usable skew is 128 lane bytes (64 lane words) between any two logical
+  lanes, with a gap difference of up to 32 lane bytes (16 lane words).
+* A skew of at most 80 lane words at the start row always starts the reader,
+  and one of 87 lane words or more never does. Between the two, the outcome
+  depends on where the chunks fall in the write schedule.
+* Once aligned, a lane overflows only at a skew above 110 lane words. A block
+  that started can reach at most 86 plus the gap difference, so a skew within
+  the usable figure never costs alignment. A skew that grows beyond the
+  capacity while aligned gives one alignment loss and no further word, and one
+  beyond it from the start never aligns.
+
+LOL and skew:
+
+* LOL is declared while two positions carry the same number, while any lane is
+  in OOLLM, or while the integrating timer on OOL and aligned with
+  ``lol_periods`` has declared it. That timer declares after ``lol_periods``
+  periods of OOL and clears after ``lol_periods`` periods aligned, with the
+  counters of LOF. LOL follows a duplicate number by two cycles, and OOLLM and
+  the timer by one.
+* The skew of a logical lane is its lead minus the least lead of the 20 lanes,
+  times four, in lane words. It moves in steps of four lane words as chunks are
+  written, and it is zero while not aligned. High skew is set while aligned and
+  any lane's skew is above ``high_skew_words``.
+
+The receive latency is counted from the cycle in which the reorder has the last
+lane word of the word and of every earlier word. For the words of the start row
+it is counted from no earlier than the cycle in which every lane has its first
+chunk of the start row. The reorder and deskew deliver every word within 24
+cycles of that: 5 to 8 cycles through the hold, the write slot, the pacing
+register and the read, and up to 14 more for words waiting in order. The wait
+is longest at a frame boundary, because the lane that carries the first block
+of every row of a frame carries the last block of every row of the next one.
+The lane units come ahead of this and have the remaining 16 cycles of the
+40-cycle receive budget.
+
+Transmit
+~~~~~~~~
+
+* Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
+  word is expected on ``otu_tx`` exactly ``tx_latency`` cycles later (in the
+  slot's own cycle when ``tx_latency`` is 0). A new ``tx_latency`` is taken in
+  a cycle in which no earlier slot still awaits its word, and it applies to a
+  slot in that cycle, so words already on their way keep the old latency.
+* A slot whose word does not come sets the missing-word sticky bit. The word
+  is taken as all-ones without ``sof`` and counts as a word of the frame. A
+  word in a cycle where none is expected sets the unexpected-word sticky bit
+  and is dropped with its ``sof``.
+* The frame count starts at LLM 0 with the first ``sof`` after reset, and the
+  words before it are dropped. It then counts 408 words per frame and steps
+  the LLM once per frame, modulo 240, whether or not word 0 carries ``sof``.
+  A ``sof`` on any other word sets the misplaced-sof sticky bit and makes its
+  word the word 0 of a new frame with the next LLM, which also restarts the
+  block-row count.
+* With ``llm_insert`` set (the default), frame byte 5 of word 0 is replaced by
+  the frame's LLM. Otherwise it passes.
+* Word ``r`` of a frame holds chunks ``5r`` to ``5r + 4``, chunk ``i`` of the
+  word in bits ``[319 - 64i -: 64]``. Chunk ``c`` is half ``c mod 2`` of
+  block ``c div 2``, and goes to logical lane ``(c div 2 + v) mod 20``.
+* A slot whose word is word ``w`` of its block row (``w = r mod 8``) takes
+  lane word ``w`` of every logical lane from the block row before, so the
+  lanes leave without skew. Lane word ``w`` is bytes ``2w`` and ``2w + 1`` of
+  the lane's block, the first in bits ``[15:8]``. Physical lane ``p`` carries
+  logical lanes ``5p`` to ``5p + 4`` in the bit order of the receive side.
+* A slot takes all-zero lane words when its own word was dropped, or when the
+  block row before its word's row does not hold all eight words. This covers
+  the first block row after reset and a row that a misplaced ``sof`` cut
+  short. The lane words of the earlier row that had not left when the
+  misplaced ``sof`` came are not sent.
+* ``lane_tx`` is valid exactly ``tx_latency + 3`` cycles after its slot,
+  whatever the slot pattern.

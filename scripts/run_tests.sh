@@ -108,6 +108,18 @@ else
   [[ -n $(awk '{ sub(/#.*/, "") } NF > 0' "$top_list") ]] || fail_setup top "empty test list $top_list"
 fi
 
+# OTL4.4 AND SYSTEM TESTBENCHES
+# Each has one build, its testbench in dv/<bench>/tb and its list in dv/tests/<bench>.list.
+for bench in otl system; do
+  list=dv/tests/$bench.list
+  if [[ ! -f dv/$bench/tb/tb.f || ! -f $list ]]; then
+    fail_setup "$bench" "missing dv/$bench/tb/tb.f or $list"
+    continue
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$bench" "dv/$bench/tb/tb.f" "tb_$bench" "" >>"$benches"
+  add_tests "$bench" "$bench/" "$list"
+done
+
 # SELECTION
 if [[ $# -gt 0 ]]; then
   selected=$out/selected.tsv

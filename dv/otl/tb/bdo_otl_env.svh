@@ -1,0 +1,343 @@
+// ENVIRONMENT
+
+// Called at every negedge once the inputs of the next edge are driven, so an
+// observer sees the inputs and the outputs of the same cycle on the interface.
+virtual class bdo_otl_observer;
+  pure virtual function void sample(input longint cycle);
+  // A reset of the DUT starts at this cycle
+  virtual function void reset(input longint cycle);
+  endfunction
+endclass
+
+typedef struct {
+  longint cycle;
+  word_t  data;
+  bit     sof;
+} tx_response_t;
+
+class bdo_otl_env;
+
+  virtual bdo_otl_tb_if vif;
+  bdo_otl_cfg_t         cfg;
+  bdo_otl_far_end       far_end;
+  bdo_otl_apb_master    apb;
+  bdo_otl_rx_scoreboard rx_sb;
+  bdo_otl_stream        tx_stream;
+  bdo_otl_tx_model      tx_model;
+  bdo_otl_gap_pattern   slot_gap;
+  bdo_otl_observer      observers          [$];
+
+  longint               cycle;
+  longint               accept_from        = 64'h1 << 40;  // first cycle whose inputs count
+  otl_ctrl_t            ctrl;
+  bit                   verbose;
+
+  // Receive
+  bit                   rx_drive           = 1;
+  int                   strobes_requested;
+
+  // Transmit stimulus
+  bit                   tx_slots;  // slots are driven
+  longint               tx_frame;  // next source word
+  int                   tx_index;
+  int                   tx_missing;  // slots left without their word, never a word 0
+  int                   tx_unexpected;  // words to send without a slot
+  int                   tx_sof_shift;  // words skipped (positive) or repeated before the next sof
+  tx_response_t         tx_responses       [$];
+  longint               tx_recent_slots    [$];  // cycles of the last slots
+  longint               tx_slot_cycles     [$];
+  tx_expect_t           tx_expected        [$];
+  int                   tx_latency_written;  // TX_LATENCY as the DUT holds it
+  int                   lane_tx_latency    = -1;
+  bit                   loopback;
+
+  // Results
+  longint               slots_sent;
+  longint               lane_tx_checked;
+  longint               lane_tx_data_checked;
+  longint               lane_tx_zero;
+  longint               unexpected_sent;
+  longint               missing_sent;
+  longint               sof_shifts_sent;
+  longint               event_pulses       [3];  // missing, unexpected, sof error
+
+  function new(input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+    far_end = new({$urandom, $urandom});
+    tx_stream = new({$urandom, $urandom});
+    tx_model = new();
+    slot_gap = new();
+    apb = new(vif);
+    rx_sb = new(far_end, far_end.arrivals);
+    ctrl = default_ctrl();
+  endfunction
+
+  function void fail(input string message);
+    $display("FAIL at cycle %0d: %s", cycle, message);
+    $fatal(1, message);
+  endfunction
+
+  // CONFIGURATION
+  function otl_ctrl_t default_ctrl();
+    otl_ctrl_t value = '0;
+    value.frame_period = period_t'(FRAME_PERIOD_DEFAULT);
+    value.lof_periods = integration_t'(INTEGRATION_DEFAULT);
+    value.lor_periods = integration_t'(INTEGRATION_DEFAULT);
+    value.lol_periods = integration_t'(INTEGRATION_DEFAULT);
+    value.high_skew_words = skew_t'(63);
+    value.llm_restore = cfg.llm_restore;
+    value.llm_insert = cfg.llm_insert;
+    value.tx_latency = 6'd4;
+    return value;
+  endfunction
+
+  task set_integration(input int unsigned periods);
+    ctrl.lof_periods = integration_t'(periods);
+    ctrl.lor_periods = integration_t'(periods);
+    ctrl.lol_periods = integration_t'(periods);
+    apply_ctrl();
+  endtask
+
+  // Slots stop while the response latency changes, so no word is in flight
+  task apply_ctrl();
+    bit slots = tx_slots;
+    if (tx_slots && int'(ctrl.tx_latency) != tx_latency_written) begin
+      tx_slots = 0;
+      wait_cycles(80);
+    end
+    program_registers();
+    rx_sb.llm_restore = ctrl.llm_restore;
+    tx_model.llm_insert = ctrl.llm_insert;
+    wait_cycles(2);
+    tx_slots = slots;
+  endtask
+
+  task program_registers();
+    apb.write(OTL_REG_FRAME_CTRL, {22'h0, ctrl.frame_period});
+    apb.write(OTL_REG_LANE_CTRL, {4'h0, ctrl.lor_periods, 4'h0, ctrl.lof_periods});
+    apb.write(OTL_REG_ALIGN_CTRL, {8'h0, ctrl.high_skew_words, 4'h0, ctrl.lol_periods});
+    apb.write(OTL_REG_LLM_CTRL, {30'h0, ctrl.llm_insert, ctrl.llm_restore});
+    apb.write(OTL_REG_TX_CTRL, {26'h0, ctrl.tx_latency});
+    tx_latency_written = int'(ctrl.tx_latency);
+  endtask
+
+  // RESET
+  // The two synchronizer cycles after release still ignore the inputs.
+  task reset(input longint low_cycles);
+    vif.rst_n   = 1'b0;
+    accept_from = cycle + low_cycles + 2;
+    clear_for_reset();
+    repeat (low_cycles) @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+  endtask
+
+  function void clear_for_reset();
+    rx_sb.reset();
+    tx_model.reset();
+    tx_responses.delete();
+    tx_slot_cycles.delete();
+    tx_expected.delete();
+    tx_recent_slots.delete();
+    foreach (event_pulses[i]) event_pulses[i] = 0;
+    tx_slots = 0;
+    lane_tx_latency = -1;
+    tx_latency_written = 0;
+    ctrl = default_ctrl();
+    rx_sb.llm_restore = ctrl.llm_restore;
+    tx_model.llm_insert = ctrl.llm_insert;
+    foreach (observers[i]) observers[i].reset(cycle);
+  endfunction
+
+  // The transmit source starts at a random word, so words before the first sof are dropped
+  function void start_tx_source(input bit mid_frame = 1);
+    tx_frame = 0;
+    tx_index = mid_frame ? $urandom_range(FRAME_WORDS - 1, 1) : 0;
+  endfunction
+
+  // MAIN LOOP
+  task start();
+    vif.lane_rx = '0;
+    vif.lane_tx_slot = 1'b0;
+    vif.otu_tx = '0;
+    vif.one_second = 1'b0;
+    apb.idle();
+    fork
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+      end
+      forever begin
+        @(negedge vif.clk);
+        check_outputs();
+        drive_inputs();
+        foreach (observers[i]) observers[i].sample(cycle);
+      end
+    join_none
+  endtask
+
+  // Waits whole cycles, ending at a negedge after the drivers have run
+  task wait_cycles(input longint count);
+    repeat (count) @(negedge vif.clk);
+    #0;
+  endtask
+
+  task wait_frames(input int count);
+    wait_cycles(longint'(count) * FRAME_PERIOD_DEFAULT);
+  endtask
+
+  // DRIVERS
+  function void drive_inputs();
+    bit accepted = cycle >= accept_from;
+    lane_rx_t [PHY_LANES-1:0] lanes;
+
+    // Receive lanes
+    if (accepted && rx_drive) far_end.drive(cycle, lanes);
+    else
+      for (int p = 0; p < PHY_LANES; p++) begin
+        lanes[p].valid = 1'($urandom);
+        lanes[p].data  = {$urandom, $urandom, 16'($urandom)};
+      end
+    vif.lane_rx = lanes;
+
+    // One-second strobe
+    vif.one_second = 1'b0;
+    if (accepted && strobes_requested > 0) begin
+      strobes_requested--;
+      vif.one_second = 1'b1;
+    end
+
+    drive_transmit(accepted);
+  endfunction
+
+  function void drive_transmit(input bit accepted);
+    bit slot = accepted && tx_slots && slot_gap.next();
+    vif.lane_tx_slot = slot;
+    if (slot) begin
+      tx_response_t response;
+      tx_expect_t   expected;
+      bit           present = 1;
+      slots_sent++;
+      if (tx_sof_shift != 0 && tx_index > 8 && tx_index < FRAME_WORDS - 8) begin
+        tx_index += tx_sof_shift;
+        tx_sof_shift = 0;
+        sof_shifts_sent++;
+      end
+      response.cycle = cycle + longint'(tx_latency_written);
+      response.data = tx_stream.word(tx_frame, tx_index);
+      response.sof = tx_index == 0;
+      if (tx_missing > 0 && tx_index != 0 && $urandom_range(3) == 0) begin
+        tx_missing--;
+        missing_sent++;
+        present = 0;
+      end
+      tx_index++;
+      if (tx_index >= FRAME_WORDS) begin
+        tx_index = 0;
+        tx_frame++;
+      end
+      if (present) tx_responses.push_back(response);
+      expected = tx_model.take(present, response.data, response.sof);
+      tx_slot_cycles.push_back(cycle);
+      tx_expected.push_back(expected);
+      tx_recent_slots.push_back(cycle);
+      if (tx_recent_slots.size() > 80) void'(tx_recent_slots.pop_front());
+    end
+
+    vif.otu_tx = '0;
+    if (tx_responses.size() > 0 && tx_responses[0].cycle == cycle) begin
+      tx_response_t response = tx_responses.pop_front();
+      vif.otu_tx.valid = 1'b1;
+      vif.otu_tx.data  = response.data;
+      vif.otu_tx.sof   = response.sof;
+    end else if (accepted && tx_unexpected > 0 && $urandom_range(7) == 0 &&
+                 !recent_slot(cycle - longint'(tx_latency_written))) begin
+      tx_unexpected--;
+      unexpected_sent++;
+      vif.otu_tx.valid = 1'b1;
+      vif.otu_tx.data  = {10{$urandom}};
+      vif.otu_tx.sof   = 1'b0;
+    end
+  endfunction
+
+  function bit recent_slot(input longint slot_cycle);
+    foreach (tx_recent_slots[i]) if (tx_recent_slots[i] == slot_cycle) return 1;
+    return 0;
+  endfunction
+
+  function string status_text();
+    string text = $sformatf("aligned %0d ool %0d lol %0d map %0d duplicate %0d, positions",
+                            vif.block_status.aligned, vif.block_status.ool, vif.block_status.lol,
+                            vif.map_valid, vif.duplicate);
+    for (int s = 0; s < OTL_LANES; s++) begin
+      lane_status_t status = vif.lane_status[s];
+      text = {text, status.oof ? " -" : status.oor ? " ?" : $sformatf(" %0d", status.number)};
+    end
+    return text;
+  endfunction
+
+  // CHECKS
+  function void check_outputs();
+    string problem;
+    if (verbose && cycle % (10 * FRAME_PERIOD_DEFAULT) == 0)
+      $display("cycle %0d: %s", cycle, status_text());
+    if (cycle < accept_from) return;
+    problem = rx_sb.sample(cycle, vif.otu_rx, vif.block_status.aligned);
+    if (problem != "") fail(problem);
+    check_lane_tx();
+    if (vif.tx_events.missing) event_pulses[0]++;
+    if (vif.tx_events.unexpected) event_pulses[1]++;
+    if (vif.tx_events.sof_error) event_pulses[2]++;
+  endfunction
+
+  function void check_lane_tx();
+    if (vif.lane_tx.valid) begin
+      longint     slot_cycle;
+      int         latency;
+      tx_expect_t expected;
+      if (tx_slot_cycles.size() == 0) fail("lane_tx valid with no slot behind it");
+      slot_cycle = tx_slot_cycles.pop_front();
+      expected   = tx_expected.pop_front();
+      latency    = int'(cycle - slot_cycle);
+      if (lane_tx_latency < 0) begin
+        lane_tx_latency = latency;
+        $display("TX LATENCY: lane_tx %0d cycles after its slot with TX_LATENCY %0d", latency,
+                 tx_latency_written);
+      end else if (latency != lane_tx_latency)
+        fail($sformatf("lane_tx %0d cycles after its slot, earlier %0d", latency, lane_tx_latency));
+      lane_tx_checked++;
+      if (expected.check) begin
+        if (vif.lane_tx.data !== expected.data)
+          fail($sformatf(
+               "lane_tx word of slot %0d (lane word %0d)\n  seen     %h\n  expected %h",
+               slot_cycle,
+               expected.tag,
+               vif.lane_tx.data,
+               expected.data
+               ));
+        lane_tx_data_checked++;
+        if (expected.tag == NEVER) lane_tx_zero++;
+      end
+      if (loopback) far_end.loop_push(vif.lane_tx.data, expected.check ? expected.tag : NEVER);
+    end
+    if (tx_slot_cycles.size() > 0 && lane_tx_latency >= 0 &&
+        cycle > tx_slot_cycles[0] + longint'(lane_tx_latency))
+      fail($sformatf("the slot of cycle %0d gave no lane_tx word", tx_slot_cycles[0]));
+    if (tx_slot_cycles.size() > 0 && cycle > tx_slot_cycles[0] + 200)
+      fail($sformatf("the slot of cycle %0d gave no lane_tx word in 200 cycles",
+                     tx_slot_cycles[0]));
+  endfunction
+
+  // End of test
+  task finish(input string name);
+    wait_cycles(200);
+    if (tx_slot_cycles.size() > 0 && tx_slots)
+      $display("%0d slots still in flight", tx_slot_cycles.size());
+    $display("%s", rx_sb.summary());
+    $display("lane_tx: %0d slots, %0d words, %0d with data checked, %0d of them all-zero",
+             slots_sent, lane_tx_checked, lane_tx_data_checked, lane_tx_zero);
+    $display("TEST PASSED: %s", name);
+    $finish;
+  endtask
+
+endclass

@@ -1,0 +1,34 @@
+// ALARM TEST REGISTRY
+
+import bdo_otl_pkg::*;
+
+`include "bdo_otl_alarm_model.svh"
+`include "tests/alarm_base.svh"
+`include "tests/alarm_lane.svh"
+`include "tests/alarm_stop.svh"
+`include "tests/alarm_high_skew.svh"
+`include "tests/alarm_regs.svh"
+`include "tests/alarm_irq.svh"
+`include "tests/alarm_reset.svh"
+
+`define BDO_ALARM_TEST(CLASS) begin CLASS test = new(name, vif, cfg); return test; end
+
+function automatic bdo_otl_test_base create_alarm_test(
+    input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
+  case (name)
+    "alarm_fas", "alarm_llm", "alarm_mfas": `BDO_ALARM_TEST(alarm_lane_errors)
+    "alarm_llm_off": `BDO_ALARM_TEST(alarm_llm_off)
+    "alarm_duplicate": `BDO_ALARM_TEST(alarm_duplicate)
+    "alarm_stuck": `BDO_ALARM_TEST(alarm_stuck)
+    "alarm_slip_delete", "alarm_slip_insert": `BDO_ALARM_TEST(alarm_slip)
+    "alarm_stop", "alarm_stop_default": `BDO_ALARM_TEST(alarm_stop)
+    "alarm_lol_default": `BDO_ALARM_TEST(alarm_lol_default)
+    "alarm_high_skew", "alarm_high_skew_small": `BDO_ALARM_TEST(alarm_high_skew)
+    "alarm_regs": `BDO_ALARM_TEST(alarm_regs)
+    "alarm_irq": `BDO_ALARM_TEST(alarm_irq)
+    "alarm_reset": `BDO_ALARM_TEST(alarm_reset)
+    default: return null;
+  endcase
+endfunction
+
+`undef BDO_ALARM_TEST
