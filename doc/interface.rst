@@ -816,7 +816,8 @@ its sticky bit at the end of cycle 0. The transmit bits and
 * Bit p of ``IRQ_SUMMARY`` ``LANE`` is set while position p has a sticky bit
   set whose ``LANE_MASK`` bit is set. ``BLOCK`` is the same for
   ``BLOCK_STICKY`` and ``BLOCK_MASK``. ``irq`` is the registered OR of the
-  summary.
+  summary. A mask write that enables a sticky bit already set raises ``irq``
+  in the cycle after its PREADY.
 
 OTL error counters
 ~~~~~~~~~~~~~~~~~~
