@@ -282,3 +282,159 @@ The first reviewers also raised four points outside their faults.
   saturating add.
 * The 2,570-frame LOF and LOM defaults are used only by their own directed
   tests (see :doc:`test_plan`).
+
+Review of the OTL4.4 plan
+-------------------------
+
+The OTL4.4 plan was reviewed in the same way before design work, with the
+requirements, the plan and the framer's conventions and ports. The review
+confirmed the bank arithmetic. The five chunks of every output word fall in
+five different banks, also at block-row and frame boundaries and at the LLM
+wrap, and each bank takes 0.5 writes per cycle. ``B mod 16`` runs on at the
+wrap because 12,240 is 765 x 16. The plan now includes the fixes of L1 to
+L4. L5 and L6 were answered from the framer's specification, which the
+review did not have.
+
+Tests of the OTL testbench are named ``otl/name``, those of the system
+testbench ``system/name``, and unit and harness tests ``unit/name``, as in
+:doc:`test_plan`. All of them run in the default configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 30 22
+
+   * - id
+     - severity
+     - failing case
+     - fix or reason for none
+     - covered by
+   * - L1
+     - high
+     - Physical lane 2 stops delivering words. Its five positions check the
+       FAS only at the expected position, which is counted in lane words, so
+       with no words there is no FAS error, no OOF and no LOF, and the lane
+       numbers stay accepted.
+     - Every 20 x 467 cycles without a word on a physical lane count, for
+       each of its positions, as a lane frame with the FAS, LLM and MFAS
+       wrong. Such a period does not advance the flywheel, so a lane that
+       only paused keeps its place. This is the framer's stopped-line rule
+       applied to lanes.
+     - ``otl/alarm_stop_default``: a physical lane stopped for three and a
+       half lane frame periods (its positions stay in frame, with one FAS,
+       LLM and MFAS error each per stopped period), then for 2,710 frame
+       periods, past the
+       2,570-period integrations, then resumed. Every lane alarm, OOL and LOL
+       edge is compared with the alarm model, and the rebuilt stream is
+       checked after realignment. ``otl/alarm_stop`` does the same with
+       40-period integrations, and ``system/system_lane_cut`` predicts the
+       stopped periods, the lane alarms, OOL, LOL and the framer's defects of
+       a cut with 12-period integrations. Unit tests
+       ``otl_rx_lane/stopped_pause``, ``otl_rx_lane/stopped_long`` and
+       ``otl_rx_lane/lof_default``, and harness test
+       ``formal_otl_lane/stops``.
+   * - L2
+     - high
+     - Lane 7 lags by 300 bytes, beyond the capacity. The reader starts at a
+       frame boundary and releases words 0 and 1, which need only early
+       lanes, then overflows, restarts at the next boundary and releases two
+       more words. Every frame gives an alignment loss and a two-word
+       fragment with a FAS, and the framer behind can declare in-frame on
+       spliced frames.
+     - The reader starts, and the block declares itself aligned, only when
+       every lane has written the first chunk of a common start row and no
+       lane is more than 21 chunks past it. No word leaves before that, so a
+       skew beyond the capacity gives one alignment loss and no fragment.
+     - ``otl/rx_skew_beyond``: one lane 87 lane words (174 lane bytes)
+       behind from reset, the least skew the start rule must refuse, held for
+       60 frames. The block must show LOL, no alignment and no word, and set
+       none of the block sticky bits that raise ``irq``.
+       ``otl/rx_skew_step_beyond``: 132 lane words added while aligned give
+       exactly one alignment loss, then the same. ``otl/rx_skew_inside`` (80
+       lane words) and ``otl/rx_skew_step_inside`` (110 added) keep a correct
+       stream for 60 frames. These tests use the same even gaps on every
+       physical lane, and the 300-byte skew of the case is not simulated. Unit tests
+       ``otl_deskew/start_inside``, ``otl_deskew/start_beyond`` and
+       ``otl_deskew/overflow_stop``, harness test
+       ``formal_otl_deskew/beyond_start``, and ``make model``.
+   * - L3
+     - medium
+     - Lane 0 lags by 126 bytes. Word 8b+1 needs only lanes 2 to 4, whose
+       data arrived about 68 cycles before lane 0's data for word 8b. Words
+       leave in order, so word 8b+1 waits for word 8b, and a bound of 40
+       cycles from the last lane word that a word needs fails from about 50
+       bytes of skew.
+     - The receive latency is counted from the cycle in which the word and
+       every word before it have all their lane words.
+     - The scoreboard of ``tb_otl`` measures this latency on every word of
+       every receive test and requires under 40 cycles, and
+       ``tb_otl_deskew`` requires at most 24 cycles from its inputs.
+       ``otl/rx_skew_sweep`` makes each logical lane in turn lag or lead the
+       others by 126 to 128 lane bytes. Two tests miss the bound and are
+       known failures: ``otl/rx_lane_hold`` (a physical lane held for 30
+       cycles) and ``otl/alarm_high_skew`` (one lane 40 lane words behind),
+       see :doc:`test_plan`.
+   * - L4
+     - medium
+     - The plan withdrew a lane number after five bad LLMs but had no OOR or
+       LOR, no OOLLM, no OOMFAS, no lane error counts and no high-skew alarm,
+       although "OTN Overhead Bytes" lists them all under OTLk.n errors and
+       alarms. A far end with LLM insertion off showed only LOL.
+     - The FAS, LLM and MFAS errors of every position are counted and
+       latched on ``one_second``. OOF, LOF, OOR, LOR, OOLLM and OOMFAS per
+       position, and OOL, LOL and high skew for the block, have status,
+       sticky and mask bits.
+     - The alarm tests compare every alarm edge and error pulse with the
+       alarm model and read the status, sticky bits and latched counters
+       back: ``otl/alarm_fas``, ``otl/alarm_llm`` and ``otl/alarm_mfas`` (a
+       run of errors too short for the alarm, then one that declares and
+       clears it), ``otl/alarm_llm_off``, ``otl/alarm_duplicate``,
+       ``otl/alarm_stuck``, ``otl/alarm_slip_delete``,
+       ``otl/alarm_slip_insert``, ``otl/alarm_stop``,
+       ``otl/alarm_lol_default``, ``otl/alarm_high_skew_small``,
+       ``otl/alarm_regs`` and ``otl/alarm_irq``. High skew is checked at
+       thresholds of 6 to 46 lane words, not at its reset value of 63,
+       because ``otl/alarm_high_skew`` fails before that. The counters are
+       compared with the model only at strobes away from lane frame
+       decisions, and they are never driven to saturation.
+   * - L5
+     - rejected
+     - While not aligned, ``otu_rx`` carries no words, so the framer behind
+       was expected to stay in frame, with no LOF and no consequent actions.
+     - None needed. The framer counts every 467 cycles without a word as a
+       frame with a wrong FAS, so it enters OOF after five periods and dLOF
+       after its integration. The plan now says so.
+     - ``system/system_lane_cut``: framer OOF and OOM 5 periods after its
+       last ``line_rx`` word, dLOF and dLOM 4 + 12 periods after it, and the
+       block's LOL at the 12th period tick after OOL. The integrations are 12
+       frames and periods, not 3 ms.
+   * - L6
+     - rejected
+     - ``otu_tx`` ``sof`` was expected to have no source, because the framer
+       ports listed in the architecture show no ``sof`` on ``line_tx``.
+     - None needed. ``line_tx`` carries ``sof``, and the FEC encoder model
+       delays it with its word. The plan now names the source, and a ``sof``
+       that is not 408 words after the previous one sets a sticky error and
+       restarts the block-row count.
+     - The system tests, which compare ``lane_tx`` with the striping of the
+       ``otu_tx`` words and their ``sof`` from the FEC model.
+       ``otl/tx_sof_early`` and ``otl/tx_sof_late`` send one ``sof`` 5 words
+       early or 3 words late and expect ``TX_SOF_ERROR`` alone with one event
+       pulse. The lane words from that ``sof`` to the next full block row are
+       not compared.
+
+The review also raised three points that :doc:`specification` now states.
+
+* The usable skew includes the difference between the physical lanes' gap
+  patterns, because a gearbox that holds one lane's words longer adds to that
+  lane's skew. The specification gives 128 lane bytes with a gap difference
+  of up to 32 lane bytes. ``otl/rx_skew_sweep`` applies that skew with gap
+  bursts that keep the physical lanes within the gap difference.
+* The transmit drain is fixed relative to the slot only as the response
+  latency plus a constant, which the specification gives as 3 cycles.
+  ``otl/tx_latency_sweep`` finds the same constant at five latencies, and
+  the system tests check ``TX_LATENCY`` + 3 on every word.
+* It was not settled whether a far end's FEC covers OA2 or the LLM in the
+  sixth FAS byte, so restoring OA2 is a configuration bit (``RESTORE`` of
+  ``LLM_CTRL``). ``otl/rx_llm_restore_on``, ``otl/rx_llm_restore_off``,
+  ``otl_deskew/restore_off`` and ``otl/tx_loopback_no_restore`` test both
+  settings.

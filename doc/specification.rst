@@ -941,8 +941,8 @@ Lane alarms
   counted neither extend nor break the run.
 * OOMFAS: the same on MFAS errors.
 
-Reset and OOF never clear OOLLM or OOMFAS by themselves. Reset clears every
-alarm except OOF and OOR, which reset declares.
+OOF never clears OOLLM or OOMFAS. Reset clears every alarm except OOF and
+OOR, which reset declares.
 
 LLM flywheel
 ~~~~~~~~~~~~

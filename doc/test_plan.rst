@@ -530,3 +530,489 @@ Known gaps
 * Function arms that end in ``return`` are not counted by Verilator 5.052, so
   the functions excluded for that reason are measured only through their
   callers.
+
+OTL4.4 multilane block
+----------------------
+
+The OTL4.4 block (``bdo_otl_top``) is tested by its own testbench, two unit
+testbenches, two SymbiYosys proofs with their harness simulations, and a
+system testbench that runs it with the framer. A Rumur model of the deskew is
+run outside CI. Expected values come from models written from the OTL part of
+:doc:`specification`, and every test is self-checking.
+
+A test is written as its testbench or unit followed by its name in the list,
+for example ``otl/rx_smoke``, ``system/system_lane_cut`` or
+``otl_deskew/start_beyond``. These are also the ids that
+``scripts/run_tests.sh`` takes. A name that its list gives with several seeds
+runs once per seed, and the seeds are left out below. The OTL tests run in
+``make test`` and count toward the line and branch figures of
+``make coverage``, which include ``rtl/bdo_otl_*.sv``. No cover point of
+``dv/coverage/cover_points.txt`` belongs to the OTL block.
+
+OTL testbenches
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - testbench
+     - test list
+     - what it drives and checks
+   * - ``tb_otl``
+     - ``dv/tests/otl.list``
+     - ``bdo_otl_top`` with a far-end OTL4.4 transmitter model that stripes a
+       seeded OTU4 stream over the 20 logical lanes and inserts the LLM. Each
+       logical lane has its own delay in bits and can sit at any receive
+       position, and each physical lane has its own gap pattern (random,
+       clustered, back to back, even or drained, up to 100 ppm fast). The far
+       end can corrupt FAS, LLM and MFAS bytes, stick, stop, pause or hold a
+       lane, step its delay by bits and put one lane on two positions. A
+       receive scoreboard compares every ``otu_rx`` word with the sent
+       stream. A transmit lane model gives the expected ``lane_tx`` word of
+       every slot, and in loopback the far end carries ``lane_tx`` back into
+       the receiver. In every test the testbench also asserts the slot
+       pass-through, quiet outputs in reset and the APB protocol.
+   * - ``tb_otl_rx_lane``
+     - ``dv/unit/otl_rx_lane/tests.list``
+     - The frame-period timer and the five receive positions of one physical
+       lane, each fed by its own far-end lane source. A lane model applies the
+       lane rules per lane word and predicts the status, the error pulses and
+       each aligned word with its tags. They are compared in every cycle, and
+       so are the period and stop ticks. A word that starts on a true lane
+       word boundary is also compared with the far end.
+   * - ``tb_otl_deskew``
+     - ``dv/unit/otl_deskew/tests.list``
+     - The reorder and deskew units, fed with tagged lane words and with a
+       lane status that the test drives. Skew is set in lane words. The
+       physical lanes share one gap pattern, hold back up to 7 words each (a
+       gap difference of up to 16 lane words) or run back to back, at the
+       nominal rate or 100 ppm fast. Every ``otu_rx`` word is compared with
+       the far-end stream, and the start rule is checked at every alignment.
+   * - ``tb_system``
+     - ``dv/tests/system.list``
+     - Framer transmit, a FEC pass-through model, OTL transmit, a skew model
+       (the far-end model in loopback), OTL receive, a second FEC model and
+       framer receive, in the default builds of both blocks with
+       integrations of 12 frames or periods. ``otu_rx`` is compared with
+       ``line_tx``, ``lane_tx`` with the striping of ``otu_tx``, and the
+       client payload with what was sent. ``dv/system/tb/README.md`` lists
+       its checks and the predictions of the lane cut.
+
+The receive scoreboard of ``tb_otl`` accepts the first word after an
+alignment only if it carries ``sof`` and starts a frame later than every
+frame already passed. Every later word must follow the sent stream, and no
+word may leave while the block is not aligned. The latency of a word is
+counted from the cycle in which it and every earlier word of the run had all
+their lane words at the ports, and for the start row from no earlier than the
+cycle in which every lane had its first chunk of that row. It must be under
+40 cycles, and a word whose lane words are all in must leave within 40
+cycles. ``tb_otl_deskew`` applies the same rule from its own inputs and
+allows at most 24 cycles.
+
+The alarm, counter, register and reset tests (``otl/alarm_*``) add an alarm
+model that runs on the port inputs of every cycle. It predicts each edge of
+the six lane alarms of every position, of OOL, LOL and high skew, of the lane
+map and of the duplicate flag, and every FAS, LLM and MFAS error pulse. From
+the status and pulses so checked, the checker keeps the sticky bits, the
+interrupt summary and the latched counters that the registers must show, and
+the tests read them back. Their register reads and writes are held to the
+wait bounds of :doc:`interface`.
+
+OTL proofs and model
+~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs the two OTL proofs with the framer's, each with the
+tasks ``prove`` and ``cover``. Each harness is also simulated in Verilator
+with its properties as concurrent assertions, as ``formal_otl_lane/*`` and
+``formal_otl_deskew/*``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - harness
+     - size and depth
+     - properties
+   * - ``dv/formal/otl_lane``
+     - ``bdo_otl_rx_lane`` at position 2 with a lane frame of 16 lane words.
+       k-induction of length 4, covers to depth 30.
+     - IF is declared only when the search pattern was at the candidate and
+       the check pattern at the same offset 16 lane words later, with no
+       stopped period in between. Every candidate has the search pattern, no
+       lower offset of the same word has one, and a searching lane with a hit
+       takes a candidate. The lane words are free, and a stop tick may come
+       only after three idle cycles. In simulation ``frames`` must reach IF
+       on a framed stream with gaps, ``noise`` must take candidates on planted
+       patterns and never declare IF, and ``stops`` must reach IF after 80
+       short bursts, each ended by a stop tick.
+   * - ``dv/formal/otl_deskew``
+     - ``bdo_otl_rx_deskew`` with 3 block rows a frame, 2 blocks per lane
+       and a start lead of 3 chunks, behind hold registers as in the
+       reorder. k-induction of length 4, covers to depth 24.
+     - A held chunk is taken within four cycles and written to its lane's
+       bank row with its data. A bank word that is read holds the chunk last
+       written to it, of the frame and block row being read and from the
+       expected lane, and it is not written in the same cycle. The banks read
+       in a cycle are exactly those of the word's five chunks, at their
+       addresses. The bank macros are stubs with free read data, and the lane
+       status and period tick are tied off, so the proof covers tags and
+       addresses but not the data or the alarms. In simulation
+       ``aligned_stream`` must give words and read the probed bank word,
+       ``beyond_start`` (one lane 5 chunks ahead) must never align, and
+       ``impaired`` (skipped and repeated chunks, lane map drops) must
+       restart and give words.
+
+``make model`` runs the Rumur model ``dv/murphi/otl_deskew.m``. It is not
+part of CI. It needs the Debian package ``rumur``, and the target fails if
+the model runs past five minutes. The model is small: 3 logical lanes, 4 blocks per
+lane, 2 block rows a frame and 4 LLM values, with no lane more than 3 blocks
+ahead of the slowest. It checks these properties:
+
+* a block is never read before it is written or after it is overwritten
+* reads follow frame order
+* an aligned block never loses alignment while every lane's lead stays
+  within the capacity, which is the bank depth less one row for the hold
+  register and the read pipeline
+* the reader never trails a lane by more than the rows stored
+
+The target also fails if a cover (aligned, or a whole frame read) is never
+hit. With the margin set to zero in a copy of the model, the start rule
+accepts a lane whose lead equals the bank depth, and the model reports an
+alignment loss. That is the case that the tests just beyond the capacity
+cover (``otl/rx_skew_beyond``, ``otl_deskew/start_beyond`` and
+``formal_otl_deskew/beyond_start``). The model leaves out the bank write
+schedule, the chunk halves, the lane alarms and the data.
+
+OTL rules and tests
+~~~~~~~~~~~~~~~~~~~
+
+Each row names the tests that exercise the rule of the OTL part of
+:doc:`specification` and check its result, as read from the test sources.
+Every test of the OTL, system, unit and harness lists appears in this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - rule
+     - tests
+   * - Striping of blocks over the logical lanes by the LLM, chunk order in
+       a word
+     - ``otl/rx_smoke`` and every receive test through the far-end model,
+       ``otl/tx_striping``, ``otl_deskew/stream_zero_skew``,
+       ``system/system_clean``
+   * - LLM wrap, with ``B mod 16`` running on
+     - ``otl/rx_llm_wrap`` (frames from before to after LLM 239),
+       ``otl/tx_striping_llm_wrap`` (245 frames), ``otl_deskew/llm_wrap``,
+       ``otl_rx_lane/gaps_random``, ``otl_rx_lane/gaps_clustered`` and
+       ``otl_rx_lane/gaps_back_to_back`` (a wrap in lane frame 1)
+   * - Bit order of a physical lane, any logical lane at any position and
+       bit offset
+     - ``otl_rx_lane/offsets`` (all 16 offsets), the random lane maps and
+       bit delays of ``otl/rx_skew_sweep``, the ``otl/rx_ppm_*`` tests and
+       ``otl/tx_loopback``, ``system/system_clean_skew`` and
+       ``system/system_lane_cut`` (physical lanes permuted and rotated)
+   * - Frame period and its tick
+     - every ``otl_rx_lane`` test (the tick at every period from reset), the
+       alarm tests (one fixed offset to the model's tick)
+   * - Lane FAS search at 16 offsets, candidate, confirmation 8,160 lane
+       words later
+     - ``otl_rx_lane/offsets``, ``otl_rx_lane/false_fas`` (a planted pattern
+       is the first candidate and fails), ``formal_otl_lane/frames``,
+       ``formal_otl_lane/noise``, and the proof of ``make formal``
+   * - FAS errors in IF and OOF after five, check of FAS bytes 3 to 5 only
+     - ``otl_rx_lane/fas_corrupt_4``, ``otl_rx_lane/fas_corrupt_5``,
+       ``otl_rx_lane/search_byte`` (an error in byte 1 alone is no FAS
+       error), ``otl/alarm_fas``
+   * - Decision points of a lane frame, search resumed after OOF so that the
+       LLM and MFAS are still read
+     - every ``otl_rx_lane`` test, at fixed delays from the deciding word
+       (see `OTL tolerances and readings`_), in particular
+       ``otl_rx_lane/fas_corrupt_5``, ``otl_rx_lane/slip_delete`` and
+       ``otl_rx_lane/slip_insert``
+   * - Stopped physical lane counted as a lane frame with FAS, LLM and MFAS
+       wrong, flywheel held
+     - ``otl_rx_lane/stopped_pause`` (three periods, three errors of each
+       kind, no OOF, lanes resume in place), ``otl_rx_lane/stopped_long``
+       (OOF, OOR, OOLLM and OOMFAS with the fifth period),
+       ``otl_rx_lane/lof_default`` (a dead lane from reset counts no error),
+       ``otl_rx_lane/random_mix``, ``formal_otl_lane/stops``,
+       ``otl/alarm_stop``, ``otl/alarm_stop_default``,
+       ``system/system_lane_cut``
+   * - LLM and MFAS errors of counted lane frames, LLM of 240 or more
+     - ``otl_rx_lane/llm_errors`` (an LLM of 250 and the one after it),
+       ``otl_rx_lane/mfas_errors``, ``otl_rx_lane/number_change``,
+       ``otl/alarm_llm``, ``otl/alarm_mfas``
+   * - LOF and LOR integration on frame periods
+     - ``otl_rx_lane/lof_default`` (2,570 periods, declared and cleared),
+       ``otl_rx_lane/stopped_long``, ``otl_rx_lane/random_mix``,
+       ``otl/alarm_stuck``, ``otl/alarm_stop``, ``otl/alarm_stop_default``,
+       ``system/system_lane_cut``
+   * - Lane number accepted on two agreeing lane frames, withdrawn after
+       five that differ, none accepted by the withdrawing lane frame
+     - ``otl_rx_lane/offsets``, ``otl_rx_lane/number_change``,
+       ``otl_rx_lane/llm_errors``, the accepted number against the model in
+       every alarm test and against the far end in the clean system runs
+   * - OOLLM and OOMFAS, kept through OOF
+     - ``otl_rx_lane/llm_errors``, ``otl_rx_lane/mfas_errors``,
+       ``otl_rx_lane/slip_delete`` and ``otl_rx_lane/slip_insert`` (OOLLM
+       with OOF in lane frame 9, cleared in lane frame 12),
+       ``otl_rx_lane/stopped_long``, ``otl/alarm_llm``, ``otl/alarm_mfas``,
+       ``otl/alarm_stuck``, ``otl/alarm_slip_delete``,
+       ``otl/alarm_slip_insert``, ``otl/alarm_irq``
+   * - LLM flywheel, word tags, words passed only in IF and IR
+     - every ``otl_rx_lane`` test (``otl_rx_lane/number_change`` and
+       ``otl_rx_lane/random_mix`` compare the LLM tag with the model only),
+       ``otl/rx_llm_restore_on`` and ``otl/rx_llm_restore_off`` (errored
+       FAS, LLM and MFAS bytes in two lane frames move no data)
+   * - Lane map and duplicate number
+     - ``otl_deskew/map_lane_lost``, ``otl_deskew/map_duplicate``,
+       ``otl/rx_duplicate_lane``, ``otl/rx_llm_insert_off`` (every lane on
+       number 0), ``otl/alarm_duplicate``, ``otl/alarm_llm_off``
+   * - Chunk gathering, a word out of place drops its chunk
+     - ``otl_deskew/word_slip`` (one lane one lane word ahead)
+   * - Bank writes within four cycles, reads of five banks, read only after
+       write
+     - the proof of ``make formal`` for ``dv/formal/otl_deskew``,
+       ``formal_otl_deskew/aligned_stream``,
+       ``otl_deskew/stream_back_to_back`` (a word every cycle), and every
+       receive scoreboard (a word may not leave before its lane words)
+   * - Start rule
+     - ``otl_deskew/start_inside`` (a lead of 80 lane words),
+       ``otl_deskew/start_beyond`` (87), ``otl/rx_skew_inside``,
+       ``otl/rx_skew_beyond``, ``formal_otl_deskew/beyond_start``,
+       ``make model``, and the start check of every ``otl_deskew`` test
+   * - Alignment loss (map, a chunk out of order, overflow), banks
+       discarded, next word a frame start
+     - ``otl_deskew/map_lane_lost``, ``otl_deskew/map_duplicate``,
+       ``otl_deskew/block_jump``, ``otl_deskew/word_slip``,
+       ``otl_deskew/overflow_stop``, ``otl/rx_slip`` (one loss and one gain),
+       ``otl/rx_skew_step_beyond``, ``formal_otl_deskew/impaired``, and the
+       first-word check of every receive scoreboard
+   * - Words in order with ``sof`` on word 0, none while not aligned
+     - every receive scoreboard (``tb_otl``, ``tb_otl_deskew``,
+       ``tb_system``)
+   * - OA2 restore
+     - ``otl/rx_llm_restore_on``, ``otl/rx_llm_restore_off``,
+       ``otl_deskew/restore_off``, ``otl/tx_loopback_no_restore``, the
+       framer's FAS check in the system tests
+   * - Usable skew of 64 lane words with a gap difference of 16
+     - ``otl/rx_skew_sweep`` (each logical lane in turn lags or leads the
+       others by 126 to 128 lane bytes, mixed gaps up to 100 ppm),
+       ``otl/rx_ppm_random``, ``otl/rx_ppm_clustered``,
+       ``otl/rx_ppm_back_to_back``, ``otl/rx_ppm_even``,
+       ``otl/rx_ppm_drain`` and ``otl/rx_ppm_mixed`` (delays up to 64 lane
+       words, 100 ppm fast, 40 frames), ``otl_deskew/stream_skew_shared``,
+       ``otl_deskew/stream_skew_jitter``, ``otl_deskew/stream_skew_fast``,
+       ``otl/tx_loopback``, ``system/system_clean_skew`` (up to 100 lane
+       bytes)
+   * - Capacity: start at 80 lane words and never at 87, no overflow while
+       aligned up to 110
+     - ``otl/rx_skew_inside``, ``otl/rx_skew_beyond``,
+       ``otl/rx_skew_step_inside`` (110 lane words added while aligned, 60
+       frames), ``otl/rx_skew_step_beyond`` (132 added, one loss),
+       ``otl_deskew/start_inside``, ``otl_deskew/start_beyond``,
+       ``otl_deskew/skew_step_inside``, ``otl_deskew/overflow_stop``
+   * - LOL from a duplicate number, OOLLM or the integrating timer
+     - ``otl_deskew/lol_timer``, ``otl_deskew/lol_oollm``,
+       ``otl_deskew/map_duplicate``, ``otl/alarm_lol_default`` (2,570
+       periods), ``otl/alarm_llm_off``, ``otl/alarm_duplicate``,
+       ``otl/alarm_stop``, ``otl/rx_skew_beyond``,
+       ``system/system_lane_cut``
+   * - Skew of each lane and high skew
+     - ``otl_deskew/skew_measure`` (a lead of 40 lane words, high skew at
+       thresholds 31 and 48, zero skew while not aligned in every
+       ``otl_deskew`` test), ``otl/alarm_high_skew_small`` (``LANE_SKEW``
+       and thresholds from 6 to 46 lane words), ``otl/alarm_high_skew``
+       (known failure)
+   * - Receive latency
+     - every ``otl_deskew`` test (24 cycles), every receive test of
+       ``tb_otl`` (40 cycles from the ports), ``otl/rx_lane_hold_short``
+       (a physical lane held for 18 cycles 12 times), ``otl/rx_lane_hold``
+       (known failure)
+   * - Transmit slot, response latency, missing and unexpected words
+     - the slot assertion of ``tb_otl``, ``otl/tx_striping_latency_0``,
+       ``otl/tx_striping_latency_63``, ``otl/tx_missing_word`` (five words
+       missing, striped as all-ones) and ``otl/tx_unexpected_word`` (five
+       words without a slot). The last two expect their sticky bit alone and
+       one event pulse per error.
+   * - Transmit frame count from the first ``sof``, LLM insertion,
+       misplaced ``sof``
+     - every transmit test (the source starts in mid-frame),
+       ``otl/tx_striping_no_insert``, ``otl/tx_sof_early``,
+       ``otl/tx_sof_late``
+   * - Transmit striping, lanes sent without skew, all-zero words until the
+       first full block row
+     - ``otl/tx_striping`` (also ``otl/tx_striping_bursts`` with bursts of
+       64 slots and ``otl/tx_striping_ppm``), ``otl/tx_loopback``, the
+       system tests
+   * - ``lane_tx`` exactly ``TX_LATENCY`` + 3 cycles after its slot
+     - ``otl/tx_latency_sweep`` (a constant depth at latencies 0, 1, 17, 63
+       and 5), the constant-delay check of ``tb_otl``, the system tests
+       (13 + 3 on every word)
+   * - Register map, reset values, access types, PSLVERR and ``pstrb``
+     - ``otl/alarm_regs``
+   * - Sticky bits, masks, ``IRQ_SUMMARY`` and ``irq``
+     - ``otl/alarm_irq`` (``irq`` two cycles after an OOMFAS edge and in the
+       cycle after the PREADY of a clear or mask write that removes the last
+       bit), ``otl/alarm_regs``, and the sticky bits read back in every
+       alarm test
+   * - APB wait bounds
+     - the register accesses of the alarm tests, each against its bound,
+       ``otl/alarm_reset`` (a counter read from cycle 0 completes in cycle
+       66)
+   * - Error counters latched on ``one_second``
+     - ``otl/alarm_fas``, ``otl/alarm_llm``, ``otl/alarm_mfas``,
+       ``otl/alarm_stop`` (one error of each kind per stopped period),
+       ``otl/alarm_reset`` (a strobe in cycle 0 latches in the first cycle
+       after the walk), ``otl/alarm_irq``, and every strobe of the clean
+       system runs (all counts zero)
+   * - Reset and quiet ports
+     - the reset assertion of ``tb_otl``, ``otl/alarm_reset`` (three resets
+       in traffic with every input active and an APB access in cycle 0),
+       the cycle-0 status check of every alarm test,
+       ``otl_rx_lane/reset_mid_traffic``
+   * - Framer behind a block that is not aligned (stopped-line rule)
+     - ``system/system_lane_cut``
+
+OTL design review cases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases L1 to L6 of the OTL4.4 plan review and their tests are listed in
+:doc:`design_review`. The skew capacity tests (``otl/rx_skew_inside``,
+``otl/rx_skew_beyond``, ``otl/rx_skew_step_inside`` and
+``otl/rx_skew_step_beyond``) give every physical lane even gaps, so the
+skew is exactly the one applied. The lagging lane has its skew from reset,
+or one physical lane pauses while the block is aligned, so its five lanes
+fall back by the stated number of lane words. Inside the capacity 60 frames
+must pass without an alignment loss. Beyond it the block must show LOL, no
+alignment and no word for 60 frames, keep every lane number accepted, and
+set none of the block sticky bits. ``otl/alarm_stop`` and ``otl/alarm_stop_default``
+stop one physical lane for three and a half lane frame periods, and then for
+140 frame periods more than the integration count. Every alarm edge and the
+latched counts are compared with the model, and the rebuilt stream must be
+correct after the last realignment.
+
+OTL tolerances and readings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbenches allow the margins below, where the specification gives no
+cycle or where a reading moves in steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - check
+     - allowed
+     - reason
+   * - Alarm edges and error pulses in the alarm tests
+     - from 16 cycles before to 48 cycles after the model's decision
+     - The model decides a lane frame on the word that completes its MFAS
+       byte, and the design may decide up to two lane words earlier.
+   * - Period tick in the alarm tests
+     - one fixed offset, from 4 cycles before to 5 after the model's tick
+     - The specification gives no phase for the tick.
+   * - An input change in the cycle of a period tick
+     - an integration edge that only one of the two readings gives is
+       optional
+     - Whether the tick counts the change is not stated.
+   * - Alignment loss by overflow in the alarm model
+     - at a lead between 80 and 128 lane words
+     - The point depends on where the chunks fall in the write schedule.
+   * - Start rule in ``tb_otl_deskew``
+     - a lane up to 22 chunks and 8 lane words past the start row
+     - The testbench sees lane words at its inputs, not chunks written.
+   * - ``LANE_SKEW`` and the deskew's skew output
+     - 8 lane words either way of the model
+     - The reading moves in steps of four lane words, and the gaps move the
+       lanes a few words apart.
+   * - High-skew threshold
+     - set 10 lane words above or below the skew
+     - As above.
+   * - LOL after a duplicate number or OOLLM (``tb_otl_deskew``)
+     - within 3 cycles
+     - The specification gives two cycles and one.
+   * - ``irq`` in the alarm checker
+     - 3 cycles, and a sticky bit set during a clear may read either way
+     - ``irq`` follows a status change by two cycles, which the checker does
+       not model. ``otl/alarm_irq`` times its edges exactly.
+   * - Latched counters against the alarm model
+     - compared only for strobes placed away from lane frame decisions
+     - An error within the margins above could fall on either side of the
+       latch. The counters are always compared with the design's own checked
+       pulses.
+   * - Lane cut in ``tb_system``
+     - the bounds of ``dv/system/tb/README.md``
+     - The bank fill at the cut is not known.
+
+Three readings of the specification were chosen by the testbenches.
+
+* ``tb_otl_rx_lane`` expects each decision a fixed number of cycles after
+  the lane word that decides it: 2 for the FAS check, 3 for the LLM and MFAS,
+  and 1 after the idle cycle that ends a stopped period. The specification
+  names the deciding word but not these delays.
+* ``tb_system`` reads the framer's dLOF count as starting with the stopped
+  period that declares OOF, as the framer's reference model does, and it
+  accepts both readings of a tick in the cycle of the edge that starts an
+  integration.
+* The transmit lane model takes ``lane_tx`` from a misplaced ``sof`` to the
+  next full block row as undefined and does not compare it. The
+  specification asks for all-zero lane words there, so that rule is not
+  checked.
+
+OTL known gaps
+~~~~~~~~~~~~~~
+
+Two tests fail and are listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - stimulus and expected result
+     - seen
+   * - ``otl/rx_lane_hold``
+     - One lane 20 lane words behind. Its physical lane holds its words for
+       30 cycles, 12 times, right after the lane completes a chunk, and then
+       catches up. Every word must leave under 40 cycles after its lane words.
+     - A word waits for the next valid word of that physical lane and leaves
+       40 cycles after its lane words, and the test stops there. With the
+       bound lifted by the debug plusarg ``+latency_bound``, the latency
+       reaches 49 cycles. ``otl/rx_lane_hold_short`` (18 cycles, the stated
+       gap difference) passes.
+   * - ``otl/alarm_high_skew``
+     - One lane 40 lane words behind, random gaps. The test then checks
+       ``LANE_SKEW``, high skew at thresholds 10 lane words either side of
+       40 and 72 lane words, and high skew at the reset threshold of 63.
+     - Soon after alignment a word leaves 40 cycles after its lane words,
+       and the test stops before its skew checks. With the bound lifted by
+       ``+latency_bound``, the rest of the test passes and the latency
+       reaches 65 cycles. ``otl/alarm_high_skew_small`` (16 and 36 lane
+       words) passes.
+
+The following checks are not made.
+
+* High skew at the reset threshold of 63 lane words, and ``LANE_SKEW`` at the
+  top level above 36 lane words, because ``otl/alarm_high_skew`` stops first.
+* The capacity points (80 and 87 lane words at the start row, 110 and 132
+  added while aligned) are tested with no gap difference between the
+  physical lanes. Skews of 81 to 86 lane words at the start row, where the
+  outcome depends on the write schedule, are not tested.
+* ``TX_LATENCY`` is changed only after the slots have stopped, so a change
+  with words in flight is not tested. A missing word is never word 0, and
+  each ``sof`` test moves one ``sof``.
+* The error counters never saturate, and no configuration other than the
+  default is simulated.
+* ``irq`` after a mask write that enables a sticky bit already set is
+  checked only within 12 cycles of the write (``otl/alarm_irq``) and after 4
+  cycles (``otl/alarm_regs``), not in the cycle after its PREADY.
+* The integrations are simulated at their reset count of 2,570 periods only
+  in ``otl_rx_lane/lof_default``, ``otl/alarm_stop_default`` and
+  ``otl/alarm_lol_default``. The system tests use 12 frames and periods.
+* The FEC models of ``tb_system`` never correct or report anything, and
+  ``tb_system`` prints ``LANE_SKEW`` without comparing it.
+* The proofs run at a small size. The deskew proof leaves the bank read data
+  free, and neither proof covers the alarms or the integrations.

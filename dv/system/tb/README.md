@@ -43,7 +43,7 @@ After the restore, the block must be aligned again within two lane frames and th
 
 ## Readings where the specifications are silent
 
-- The OTL specification states no usable skew capacity in lane bytes. The OOL bound uses the bank depth from `bdo_otl_pkg`.
+- The OOL bound after a cut uses the bank depth from `bdo_otl_pkg` (32 chunks a lane), the point at which the specification's deskew rules drop alignment.
 - Neither specification gives the delay from a deciding event to its status bit, hence the small tolerances above.
 - Whether a period tick in the cycle of the edge that starts an integration is counted is not stated, so both readings pass.
 - The framer specification counts "every frame boundary spent in OOF" for dLOF. We read the stopped period that declares OOF as the first such boundary, as the framer's reference model does, so dLOF falls at the (4 + `LOF_FRAMES`)-th stopped period.
@@ -63,4 +63,4 @@ Each test runs in 5 to 20 seconds. The watchdog stops a test after 400,000 cycle
 - Only the default builds of both blocks are simulated.
 - The testbench reaches into both tops for their status, tick and event nets.
 - The FEC models never correct or report anything, so the FEC counters and sideband paths are not exercised here.
-- `LANE_SKEW` is printed but not compared with the skew model, because the specification gives no accuracy for it.
+- `LANE_SKEW` is printed but not compared with the skew model. The specification gives it in steps of four lane words, and this testbench does not model the chunk phase of each lane.
