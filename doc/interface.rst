@@ -97,18 +97,50 @@ Transmit side:
   transmit frame counters start at word 0 of row 1 with MFAS 0 after reset and
   advance by one word per slot.
 * The matching ``client_tx_rsp`` must be valid exactly ``L`` cycles after its
-  request, where ``L`` is ``CLIENT_LATENCY`` in ``TX_CTRL``, 0 to 15. With
-  ``L`` = 0 the response comes in the request cycle. If it is missing, the
-  word is sent as all-ones (before overhead insertion and scrambling) and
-  ``MISSING_RSP`` is set. A response in a cycle where none is due is dropped
-  and sets ``UNEXPECTED_RSP``.
+  request, where ``L`` (0 to 15) is the latency in use when the request is
+  issued. ``LATENCY`` in ``TX_STATUS`` reads it. With ``L`` = 0 the response
+  comes in the request cycle. If it is missing, the word is sent as all-ones
+  (before overhead insertion and scrambling) and ``MISSING_RSP`` is set. A
+  response in a cycle where none is due is dropped and sets
+  ``UNEXPECTED_RSP``.
 * ``line_tx`` is valid ``L`` + 3 cycles after its slot, whatever the slot
-  pattern. The transmit pipeline depth D is 3 cycles in all builds.
-* A write of ``CLIENT_LATENCY`` is taken over only in a cycle with no slot in
-  it or in the previous ``L`` cycles (``L`` being the old value), so that
-  responses already requested keep the old latency. With a slot in each
-  cycle the new value is never taken, so software normally stops
-  ``line_tx_slot`` for ``L`` + 1 cycles or more to change it.
+  pattern, with the ``L`` of the word's request. The transmit pipeline depth
+  D is 3 cycles in all builds.
+
+A value written to ``CLIENT_LATENCY`` in ``TX_CTRL`` comes into use at the take
+point. That is the first cycle, from the cycle after the write is decoded, in
+which either of these holds:
+
+* no word requested in an earlier cycle still awaits its response;
+* a slot requests word 0 of row 1 (``client_tx_req.sof`` high).
+
+The word requested in the take cycle, if any, and every later word use the new
+value, and ``LATENCY`` reads it from the next cycle. The first case takes the
+value at once when the slots stop for the old ``L`` cycles. The second bounds
+the wait to one transmit frame under any slot pattern.
+
+Words requested before the take point keep the latency they were requested
+with. When the new value is larger than or equal to the old one, they are
+answered and sent as usual. When it is smaller, a word requested before the
+take point whose response would be due in or after the cycle in which the
+first response under the new value is due (the take cycle plus the new ``L``)
+cannot be placed in order on ``line_tx``, which carries one word per cycle.
+Such a word is dropped, and these are at most the old ``L`` minus the new
+``L`` words requested last before the take point.
+
+* A dropped word's response is not taken, and no ``line_tx`` word is sent for
+  it. ``LATENCY_DROP`` in ``EVENT_STICKY`` is set by an event in the cycle in
+  which the first response under the new value is due.
+* The client must not answer a dropped word. A response sent for it anyway is
+  taken as the response of the new word due in that cycle, or sets
+  ``UNEXPECTED_RSP`` when none is due.
+* The transmit frame counters do not skip the dropped words, so the frame
+  that ends at the take point is short on ``line_tx`` by the dropped words,
+  and the far end can lose frame alignment. The word requested at the take
+  point is word 0 of row 1, so every later frame is whole.
+
+To lower the latency without a loss, software stops ``line_tx_slot`` for at
+least the old ``L`` cycles, so that the first case applies.
 
 GCC streams use ready/valid. A byte moves in a cycle in which ``valid`` and
 ``ready`` are both high, and a source keeps ``valid`` and ``data`` steady
@@ -333,6 +365,7 @@ offset       name            access  reset       fields
                                                  TCM_REMOVE [13:8] (bit 7 + n is TCMn)
 0x0308       PT_STATUS       RO      0x00000007  ACCEPTED_PT [7:0], PLM [8]
 0x030C       FTFL_STATUS     RO      0x00000000  FWD [7:0], BWD [15:8] (FTFL builds only)
+0x0310       TX_STATUS       RO      0x00000000  LATENCY [3:0], the client latency in use
 0x0320 + 4l  APS_STATUS      RO      0x00000000  accepted APS/PCC value of level l = 0 to 7,
                                                  column 5 in [31:24] (APS builds only)
 0x0340 + 4c  GCC_STATUS      RO      0x00000000  OVERFLOWS [15:0], UNDERRUNS [31:16] of
@@ -346,6 +379,8 @@ offset       name            access  reset       fields
 * APS/PCC level 0 is the ODU path, 1 to 6 are TCM1 to TCM6, and 7 is ODU
   SNC/I.
 * The GCC counts saturate at 0xFFFF and clear only at reset.
+* ``LATENCY`` follows ``CLIENT_LATENCY`` from the cycle after its take point
+  (see `Timing at the ports`_).
 
 Both bytes of ``DEFECT_STATUS`` use one bit order, and so do ``DEFECT_STICKY``
 and ``DEFECT_MASK``. A bit that a level does not have reads as zero.
@@ -387,7 +422,7 @@ offset       name            access  reset  fields
                                             GCC_OVERFLOW [18:16], GCC_UNDERRUN [22:20]
                                             (bits 16 + c and 20 + c are channel c)
 0x050C       EVENT_STICKY    W1C     0      MISSING_RSP [0], UNEXPECTED_RSP [1],
-                                            COUNTERS_LATCHED [2]
+                                            COUNTERS_LATCHED [2], LATENCY_DROP [3]
 0x0540 + 4t  DEFECT_STICKY   W1C     0      RAW [7:0] of trail t, slot-held
 0x0580       ALIGN_MASK      RW      0      enables of ALIGN_STICKY
 0x0584       ACTION_MASK     RW      0      enables of ACTION_STICKY
@@ -403,8 +438,8 @@ offset       name            access  reset  fields
   ``CHAN_STICKY`` bits and all ``EVENT_STICKY`` bits are event pulses.
 * ``PT_CHANGE``, ``FTFL_CHANGE`` and ``APS_CHANGE`` mark a newly accepted
   value, ``GCC_OVERFLOW`` and ``GCC_UNDERRUN`` a cycle with a counted
-  overflow or underrun, and ``COUNTERS_LATCHED`` the end of a one-second
-  latch.
+  overflow or underrun, ``COUNTERS_LATCHED`` the end of a one-second
+  latch, and ``LATENCY_DROP`` words dropped at a latency change.
 * A summary bit is set while its sticky register has a bit set whose mask bit
   is also set. The trail bits are flops of the trail engine, recomputed at
   each write of the trail's configuration row, which is written by the slot

@@ -227,7 +227,8 @@ no rule uses them there.
   group slot and clear in every pass or tail slot.
 * ``accept``: the receiver was IF and IM when the row's word 0 passed. TTI,
   PSI and FTFL bytes are captured only then.
-* ``latch``: the frame latches the one-second counters.
+* ``latch``: the slot latches the one-second counters, because it starts
+  while a latch is open (see one-second latching).
 
 A group starts only for a frame that is not a candidate frame. Groups are not
 started while the receiver is OOF, because the row buffer would hold noise, but
@@ -236,9 +237,11 @@ BIP and counters still see an ``overhead`` clear pass when needed (below).
 Slot order
 ~~~~~~~~~~
 
-A frame runs from one SM slot to the next, because every row-1 group and every
-pass begins with SM. Each trail starts at most once in a frame. At each slot
-boundary the sequencer starts, in this order of priority:
+For the sequencer a frame runs from one row-1 group to the next. Each trail
+starts at most once with overhead in a frame. Passes and tails (see one-second
+latching) run trail slots without overhead for a latch only. They neither
+start a frame nor use up the slot of a trail whose row is still to come. At
+each slot boundary the sequencer starts, in this order of priority:
 
 1. the next slot of the running group;
 2. a captured group that is waiting;
@@ -249,28 +252,19 @@ boundary the sequencer starts, in this order of priority:
 A captured group therefore goes ahead of every pass or tail slot that has not
 started. The following rules complete the order.
 
-* A row-2, row-3 or row-4 group runs its trails with overhead, except the
-  trails already started in this frame by a pass or a tail (see the limitation
-  below). It takes over the trails of its row that a pass still owes, so the
-  pass does not run them.
-* A row captured in or after the cycle in which its latching frame is
-  abandoned leaves its trails to the tail, and only its channel slots run.
-* A row-1 group starts a new frame. It drops the rest of a pass that does not
-  latch, and it waits until a latching pass or tail has run its last slot.
-* PM closes a latch, so in a latching frame or pass it starts only after every
-  other trail. When a row-3 group goes ahead of a latching pass, its PM slot
-  waits for the row-2 trails that the pass still owes.
+* A row-2, row-3 or row-4 group runs every trail of its row with overhead,
+  also a trail that a pass or tail has already run in this frame. It takes
+  over the trails of its row that a pass or tail still owes, so the pass or
+  tail does not run them.
+* A row-1 group starts a new frame. While a latch is open it waits until the
+  latching frame, pass or tail has run its last slot.
+* PM closes a latch, so while a latch is open PM starts only after every
+  other trail has latched. When a row-3 group goes ahead of a pass or tail,
+  its PM slot waits for the row-2 trails that the pass or tail still owes.
 
-Note the limitation of this release that follows from the first rule. A pass
-starts a new frame for the sequencer. When a frame that does not latch stays
-in IF but its later rows arrive more than 1,024 cycles after its row-1 capture
-(the line stopped in mid-frame and resumed), a pass runs in between, and every
-trail whose slot the pass started before its row was captured gets no slot
-with overhead for that frame. Its BIP-8 and BEI of that frame are not
-counted, its BDI, IAE, BIAE and STAT are not sampled, and its TTI index is
-skipped, which makes the multiframe incomplete. The rule describes the RTL as
-it is and is not a design goal. It is listed with the known issues in the
-README.
+A line that stops in mid-frame and resumes while the receiver stays IF
+therefore costs no trail its frame. Every trail whose row is captured gets its
+slot with overhead in that frame, whatever ran during the stop.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -286,11 +280,9 @@ these worst cases.
 * A row-1 group finds a latching pass of every trail launched one cycle
   before the capture, so SM starts 8 x 8 = 64 cycles after it (16 in the
   SM/PM-only build).
-* PM starts after TCM3, TCM2 and TCM1 and, in a latching pass, after the
-  three row-2 trails that the pass still owes, 9 + 36 + 24 = 69 cycles after
-  the capture.
-* A trail left to a tail waits for the channel slots of its row and for the
-  pass or tail slots of the lower trails.
+* PM starts after TCM3, TCM2 and TCM1 and, in a pass or tail, after the
+  three row-2 trails that it still owes, 9 + 36 + 24 = 69 cycles after the
+  capture.
 
 The table gives the worst start of every slot with overhead, in cycles after
 its row's capture. The largest, 76 cycles for GCC0, leaves the second GCC0 byte
@@ -310,13 +302,6 @@ row    slot              default build  SM/PM with TCM1-6   SM/PM only
 4      PSI, APS, GCC1/2  9, 13, 17      9                   9
 =====  ================  =============  ==================  ==========
 
-A trail left to a tail starts without overhead and can start later than the
-table shows, though never later than N. In the default build TCM6, TCM5, TCM3,
-TCM2 and TCM1 are then bounded by 14, 22, 34, 42 and 50 cycles. In the SM/PM
-with TCM1-6 build TCM6, TCM3, TCM2 and TCM1 are bounded by 10, 34, 42 and 50
-cycles, and TCM5 stays within the table. In the SM/PM-only build PM is bounded
-by 10.
-
 BIP-8
 ~~~~~
 
@@ -329,31 +314,45 @@ One-second latching
 ~~~~~~~~~~~~~~~~~~~
 
 The ``one_second`` strobe sets a pending flag. The flag is sampled when word 0
-of row 1 is captured. If it is set, that frame is a latching frame: every trail
-slot of the frame latches its counters, the FEC counters latch at the capture,
-and the flag clears. A strobe arriving while a latching frame is still being
-served stays pending for the next frame.
+of row 1 is captured. If it is set, that frame is a latching frame: the FEC
+counters latch at the capture, the flag clears, and a latch opens with the
+frame's SM slot. A strobe arriving while a latch is open stays pending for the
+next latch. Every trail slot that starts while a latch is open latches, and
+the latch closes when PM, the last trail to latch, has written its counts.
 
-* If a latching frame is abandoned before all its trail slots ran (the
+* If a latching frame is abandoned before all its trails latched (the
   receiver restarted on a candidate or entered OOF, the next frame started, or
-  the 1,024-cycle timer below ran out), its remaining trail slots run without
-  overhead as a tail, so that every trail latches on the same frame. Only
-  captured groups go ahead of them. A trail served that way is not served
-  again in that frame, even if the frame's later rows arrive. A frame whose
-  row-1 group waited for a latching pass is also abandoned when the receiver
-  restarted or entered OOF during the wait.
+  the 1,024-cycle timer below ran out), the trails it still owes run without
+  overhead as a tail, so that every trail latches. Only captured groups go
+  ahead of them. A frame whose row-1 group waited for an open latch is also
+  abandoned when the receiver restarted or entered OOF during the wait.
 * If no word 0 of row 1 is captured for 1,024 cycles (the line has stopped or
-  is out of frame), the sequencer runs a pass of every trail slot without
-  overhead, and repeats it every 1,024 cycles while none is captured. When
-  the timer runs out while a latching frame, tail or pass is still open, no
-  pass is started and the open latch is abandoned instead (above). A pass
-  waits for a running group, and a row-1 capture cancels a pass that has not
-  started. Such a pass latches if the flag is pending, and otherwise changes
-  nothing. A row captured during a pass is served ahead of it (see the slot
-  order above), so its trails that the pass has not started are served with
-  overhead, and they latch with the pass when it latches.
+  is out of frame) and the flag is set, the sequencer runs a pass. The pass
+  takes the flag, latches the FEC counters at its start, opens a latch and
+  runs every trail without overhead. The timer restarts when it runs out, so
+  while none is captured it runs out every 1,024 cycles, and a strobe that
+  arrives during a stop is latched at the next run-out. With the flag clear
+  no pass runs. When the timer runs out while a latch is open, no pass is
+  started and the open latch is abandoned instead (above). A pass waits for a
+  running group, and a row-1 capture cancels a pass that has not started.
+* Neither a pass nor a tail starts a frame. When the line resumes in the
+  same frame, each row that is captured is served with overhead ahead of the
+  pass or tail (see the slot order above). Its trails that the pass or tail
+  has not started latch in their slots with overhead. Its trails that the
+  pass or tail has already run are served with overhead too, and latch a
+  second time if PM has not yet closed the latch (see counters).
 * ``counters_latched`` is raised once PM, the last trail slot of a latching
   frame, tail or pass, has written its counts.
+
+When a pass opens a latch in mid-frame, the frame's counts are split at the
+pass. The trails served with overhead before the pass started count the frame
+in the interval that the latch closes, and the others count it in the next
+interval. A latching frame counts wholly in the next interval, also when a
+tail ran in it.
+
+Without a pending strobe a stopped line gives no trail a slot, so a mode
+change written during the stop reaches the trail at its next slot after the
+line resumes, or at the next latch.
 
 FEC counters
 ~~~~~~~~~~~~
@@ -386,7 +385,8 @@ without overhead does is given with the slot schedule below.
 
 "Consecutive frames" in the persistence rules below means consecutive slots
 with overhead of the trail. Frames that give the trail no such slot (OOF and
-candidate frames, passes and tails) neither break nor extend a run.
+candidate frames), and the slots of passes and tails, neither break nor extend
+a run.
 
 BIP-8 and BEI
 ~~~~~~~~~~~~~
@@ -489,10 +489,13 @@ Counters
 ~~~~~~~~
 
 Near-end and far-end counts of every trail accumulate in a counter RAM of
-25-bit words that saturate at 2^25 - 1. Each trail has two banks. In a latching
-frame the trail's slot writes the frame's counts into the idle bank instead of
-adding, and the bank roles swap once every trail of the frame has done so. The
-latched bank is what software reads. A read is held from the start of the
+25-bit words that saturate at 2^25 - 1. Each trail has two banks. A trail slot
+that latches writes the frame's counts into the idle bank instead of adding,
+and the bank roles swap once every trail has latched, at PM's write. The
+latched bank is what software reads. A trail that latched without overhead in
+a pass or tail and is then served with overhead before PM's write latches a
+second time. Its frame counts then replace the zeros of its first write, which
+gives the same bank contents as adding them after the swap. A read is held from the start of the
 first latching trail slot until PM has written its far-end count and the banks
 have swapped, so a read never returns a half-latched set.
 
@@ -558,8 +561,8 @@ cycle  counter RAM, with overhead  byte RAM               counter RAM, no overhe
   bank pointer, so they wait for state row 0, and they are made only when the
   trail is not off and the byte RAM clear has finished.
 * A slot without overhead (a pass or the tail of an abandoned latching frame)
-  changes no state of a trail that is not off. It writes the two counts (zero)
-  only when it latches, and otherwise makes no access.
+  always latches. It writes the two counts (zero) and changes no state of a
+  trail that is not off.
 * A slot of an off trail writes zero counts and the reset entry, and sets the
   sticky bits of the defects that clear.
 * The raw defect flops, the sticky bits and the interrupt summary change at the
@@ -723,11 +726,12 @@ The transmitter is a per-cycle pipeline with a valid token. Every
 ``line_tx_slot`` pulse launches one word: it advances the transmit frame word
 counter and MFAS, which run freely from reset starting at word 0 and MFAS 0,
 and it issues ``client_tx_req`` with the word's markers in the same cycle. The
-response must arrive exactly ``client_latency`` cycles later. ``line_tx`` is
-valid exactly ``client_latency`` + D cycles after its slot, where D is the
-fixed pipeline depth given in :doc:`interface`. A new ``client_latency`` is
-taken in the first cycle in which no launched word still awaits its response,
-so responses already on their way keep the old latency.
+response must arrive exactly L cycles later, where L is the client latency in
+use when the request was issued. ``line_tx`` is valid exactly L + D cycles
+after its slot, where D is the fixed pipeline depth given in :doc:`interface`.
+A new ``client_latency`` comes into use at the next transmit frame start at
+the latest. The take point and what happens to the words in flight at that
+point are given in :doc:`interface`.
 
 * A missing response (none in the expected cycle) sets a sticky error. The
   client data of the word are taken as all-ones, and the word then passes the

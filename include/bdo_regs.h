@@ -176,6 +176,10 @@ static inline uint32_t bdo_field_set(uint32_t word, uint32_t mask, unsigned shif
 #define BDO_FTFL_STATUS_BWD_SHIFT       8u
 #define BDO_FTFL_STATUS_BWD_MASK        0x0000FF00u
 
+#define BDO_REG_TX_STATUS               0x0310u
+#define BDO_TX_STATUS_LATENCY_SHIFT     0u
+#define BDO_TX_STATUS_LATENCY_MASK      0x0000000Fu
+
 /* APS level: 0 ODU path, 1 to 6 TCM1 to TCM6, 7 ODU SNC/I */
 #define BDO_APS_LEVELS                  8u
 /* APS_STATUS and APS_TX_VALUE hold column 5 in [31:24] down to column 8 in [7:0] */
@@ -245,6 +249,8 @@ static inline uint32_t bdo_field_set(uint32_t word, uint32_t mask, unsigned shif
 #define BDO_EVENT_UNEXPECTED_RSP_MASK   0x00000002u
 #define BDO_EVENT_COUNTERS_LATCHED_SHIFT 2u
 #define BDO_EVENT_COUNTERS_LATCHED_MASK 0x00000004u
+#define BDO_EVENT_LATENCY_DROP_SHIFT    3u
+#define BDO_EVENT_LATENCY_DROP_MASK     0x00000008u
 
 #define BDO_REG_IRQ_SUMMARY             0x0600u
 #define BDO_IRQ_SUMMARY_ALIGN_SHIFT     0u
