@@ -111,7 +111,8 @@ A value written to ``CLIENT_LATENCY`` in ``TX_CTRL`` comes into use at the take
 point. That is the first cycle, from the cycle after the write is decoded, in
 which either of these holds:
 
-* no word requested in an earlier cycle still awaits its response;
+* no word requested in an earlier cycle has its response due in this cycle or
+  later;
 * a slot requests word 0 of row 1 (``client_tx_req.sof`` high).
 
 The word requested in the take cycle, if any, and every later word use the new
