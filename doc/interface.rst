@@ -599,12 +599,16 @@ Counter reads during a latch:
   latch.
 * In a latching frame PM's slot starts at most 69 cycles after the frame's
   row-3 capture. A frame whose row 3 is not captured within 1,024 cycles of
-  its row 1 is abandoned, and its remaining trails run as a tail of 8-cycle
-  slots. Either way a counter read completes within 1,104 cycles of the
-  latching frame's row-1 capture, which is the cycle before ``client_rx``
-  shows that frame's word 0 (``sof``).
+  its row 1 is abandoned, and the trails it still owes run as a tail of
+  8-cycle slots. A row captured during the tail goes ahead of it, so a line
+  that resumes with row 2 just before PM's tail slot delays PM by the 40
+  cycles of the row-2 group. Either way the latch ends, with its
+  ``COUNTERS_LATCHED`` event, within 1,122 cycles of the latching frame's
+  row-1 capture, which is the cycle before ``client_rx`` shows that frame's
+  word 0 (``sof``), and a counter read completes within 1,136 cycles of it.
 * A latching pass runs one 8-cycle slot per trail of the build, and only row
-  groups captured during it can go ahead of them.
+  groups captured during it can go ahead of them. The latch ends within 105
+  cycles of the pass start.
 
 Concurrent access
 -----------------

@@ -294,7 +294,6 @@ module bdo_oh_extract
   logic              idle_expired;
   logic              pass_due;
   logic              frame_take;
-  logic              pass_take;
   logic              take;
 
   logic              latch_open_q;
@@ -304,14 +303,14 @@ module bdo_oh_extract
   logic              trigger;
   logic              pass_launch;
 
+  // A pass exists only to latch, so the timer starts one only for a pending strobe
   assign idle_expired = idle_count_q == IDLE_W'(IDLE_PASS_CYCLES - 1);
   assign latch_open_now = latch_open_q && !latch_close;
-  assign pass_due = idle_expired && !row1_capture && !latch_open_now;
+  assign pass_due = idle_expired && pending_q && !row1_capture && !latch_open_now;
   assign frame_take = row1_capture && pending_q;
-  assign pass_take = pass_launch && pending_q;
-  assign take = frame_take || pass_take;
+  assign take = frame_take || pass_launch;
 
-  // A latching frame is given up when the receiver restarts on a candidate or leaves
+  // An open latch is given up when the receiver restarts on a candidate or leaves
   // frame, when the next frame starts, or when the idle timer runs out first.
   assign trigger = (rx_word.valid && !rx_word.oh_valid) || align.oof || row1_capture
       || idle_expired;
@@ -335,7 +334,6 @@ module bdo_oh_extract
   row_t  group_row_q;
   logic  group_accept_q;
   logic  group_latch_q;  // row 1 only
-  logic  group_skip_q;  // trails left to the tail
   logic  group_trigger_q;  // the frame was given up before its row-1 group ran
   mfas_t group_mfas_q;
   logic  pass_req_q;
@@ -347,7 +345,6 @@ module bdo_oh_extract
       group_row_q     <= '0;
       group_accept_q  <= 1'b0;
       group_latch_q   <= 1'b0;
-      group_skip_q    <= 1'b0;
       group_trigger_q <= 1'b0;
       group_mfas_q    <= '0;
       pass_req_q      <= 1'b0;
@@ -357,7 +354,6 @@ module bdo_oh_extract
         group_row_q     <= in_row;
         group_accept_q  <= rx_word.in_mframe;
         group_latch_q   <= frame_take;
-        group_skip_q    <= in_row != '0 && latch_open_now && (abandon_q || trigger);
         group_trigger_q <= 1'b0;
         group_mfas_q    <= rx_word.mfas;
       end else begin
@@ -369,7 +365,7 @@ module bdo_oh_extract
         end
       end
 
-      // A row-1 group makes a queued pass pointless, so it cancels it
+      // A row-1 capture takes the strobe itself, so it cancels a queued pass
       if (pass_launch || row1_capture) begin
         pass_req_q <= 1'b0;
       end else if (pass_due) begin
@@ -389,22 +385,19 @@ module bdo_oh_extract
   logic             run_accept_q;
   mfas_t            run_mfas_q;
   logic       [7:0] run_bip_q;
-  slot_mask_t       done_q;  // trail slots started since the last frame launch
-  logic             pass_q;
+  slot_mask_t       latched_q;  // trail slots started since the latch opened
 
   logic             slot_last;
   logic             slot_free;
   logic             flush_on;
   slot_mask_t       owed;  // trail slots a pass or tail still has to run
-  slot_mask_t       launch_mask;
   slot_mask_t       group_next;
   slot_mask_t       owed_next;
   logic             hold_pm;
   slot_mask_t       ready;
   slot_mask_t       pick;
   logic             frame_launch;
-  logic             frame_latch;
-  logic             tail_launch;
+  logic             plain_launch;
   slot_mask_t       next_bit;
   slot_id_e         next_id;
   logic             next_overhead;
@@ -412,40 +405,25 @@ module bdo_oh_extract
 
   assign slot_last = slot_active_q && phase_q == last_phase(slot_id_q, slot_overhead_q);
   assign slot_free = !slot_active_q || slot_last;
-  assign flush_on = pass_q || (abandon_q && latch_open_q);
-  assign owed = flush_on ? TRAIL_SLOTS & ~done_q & ~group_q : '0;
+  assign flush_on = abandon_q && latch_open_q;
+  assign owed = flush_on ? TRAIL_SLOTS & ~latched_q & ~group_q : '0;
 
-  // A row-1 group starts a new frame, so it waits until a latching pass or tail has run
+  // A row-1 group starts a new frame, so it waits until an open latch has closed
   assign group_launch = slot_free && group_pending_q && group_q == '0
       && (group_row_q != '0 || !latch_open_now);
   assign pass_launch = slot_free && group_q == '0 && owed == '0 && !group_pending_q && pass_req_q
       && !row1_capture;
-  assign frame_launch = (group_launch && group_row_q == '0) || pass_launch;
-  assign frame_latch = group_launch ? group_latch_q : pending_q;
+  assign frame_launch = group_launch && group_row_q == '0;
 
-  // A trail already served by a tail or pass of this frame is not served again
+  // A group runs every slot of its row with overhead, ahead of the pass or tail slots that
+  // have not started, and takes over the trails of its row that a pass or tail still owes.
+  // PM closes a latch, so it waits for every other trail still owed.
   always_comb begin
-    launch_mask = GROUP_SLOTS[group_row_q];
-    if (group_row_q != '0) begin
-      launch_mask = launch_mask & ~done_q;
-      if (group_skip_q) begin
-        launch_mask = launch_mask & ~TRAIL_SLOTS;
-      end
-    end
-  end
-
-  // A group goes ahead of the pass or tail slots that have not started, and takes over
-  // the trails of its row that a pass still owes. A row-1 group drops a pass that does
-  // not latch. PM closes a latch, so it waits for every other trail still owed.
-  always_comb begin
-    group_next = group_launch ? launch_mask : group_q;
+    group_next = group_launch ? GROUP_SLOTS[group_row_q] : group_q;
     owed_next  = owed & ~group_next;
-    if (group_launch && group_row_q == '0) begin
-      owed_next = '0;
-    end
-    hold_pm = latch_open_now && (owed_next & ~PM_SLOT) != '0;
-    ready   = group_next & ~(hold_pm ? PM_SLOT : '0);
-    pick    = (ready != '0) ? ready : owed_next;
+    hold_pm    = latch_open_now && (owed_next & ~PM_SLOT) != '0;
+    ready      = group_next & ~(hold_pm ? PM_SLOT : '0);
+    pick       = (ready != '0) ? ready : owed_next;
     if (pass_launch) begin
       pick = TRAIL_SLOTS;
     end
@@ -464,7 +442,7 @@ module bdo_oh_extract
 
   assign next_overhead = ready != '0;
   assign slot_go = slot_free && pick != '0;
-  assign tail_launch = slot_go && !next_overhead && !pass_q && !pass_launch;
+  assign plain_launch = slot_go && !next_overhead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,7 +460,7 @@ module bdo_oh_extract
         phase_q         <= '0;
         slot_id_q       <= next_id;
         slot_overhead_q <= next_overhead;
-        slot_latch_q    <= frame_launch ? frame_latch : latch_open_now;
+        slot_latch_q    <= frame_launch ? group_latch_q : latch_open_now || pass_launch;
       end else if (slot_last) begin
         slot_active_q <= 1'b0;
       end else if (slot_active_q) begin
@@ -508,30 +486,27 @@ module bdo_oh_extract
   end
 
   // LATCH TRACKING
+  // A latch opens with a latching row-1 group or a pass. A pass is a flush from its start.
   assign latch_close = slot_last && slot_id_q == SLOT_PM && slot_latch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q       <= '0;
-      pass_q       <= 1'b0;
+      latched_q    <= '0;
       latch_open_q <= 1'b0;
       abandon_q    <= 1'b0;
     end else begin
-      if (frame_launch) begin
-        done_q <= next_bit & TRAIL_SLOTS;
+      if (frame_launch || pass_launch) begin
+        latched_q <= next_bit & TRAIL_SLOTS;
       end else if (slot_go) begin
-        done_q <= done_q | (next_bit & TRAIL_SLOTS);
-      end
-
-      if (pass_launch) begin
-        pass_q <= 1'b1;
-      end else if (frame_launch) begin
-        pass_q <= 1'b0;
+        latched_q <= latched_q | (next_bit & TRAIL_SLOTS);
       end
 
       if (frame_launch) begin
-        latch_open_q <= frame_latch;
-        abandon_q    <= frame_latch && (trigger || (group_launch && group_trigger_q));
+        latch_open_q <= group_latch_q;
+        abandon_q    <= group_latch_q && (trigger || group_trigger_q);
+      end else if (pass_launch) begin
+        latch_open_q <= 1'b1;
+        abandon_q    <= 1'b1;
       end else begin
         latch_open_q <= latch_open_now;
         abandon_q    <= latch_open_now && (abandon_q || trigger);
@@ -611,7 +586,6 @@ module bdo_oh_extract
   logic       [CYCLES_W-1:0] last_cycles_q;
   logic       [    ROWS-1:0] rows_seen_q;
   slot_mask_t                served_q;  // slots run with overhead since word 0
-  slot_mask_t                started_q;  // trail slots started since the last SM slot
   slot_mask_t                plain_q;  // trail slots run without overhead since the last SM slot
   logic                      overhead_busy;
   logic                      pm_latch_slot;
@@ -633,7 +607,6 @@ module bdo_oh_extract
       last_cycles_q   <= CYCLES_W'(SLOT_CYCLES);
       rows_seen_q     <= '0;
       served_q        <= '0;
-      started_q       <= '0;
       plain_q         <= '0;
     end else begin
       if (capture) begin
@@ -663,13 +636,9 @@ module bdo_oh_extract
       end
 
       if (slot_start_q && slot_id_q == SLOT_SM) begin
-        started_q <= slot_mask_t'(1) << SLOT_SM;
-        plain_q   <= slot_mask_t'(!slot_overhead_q) << SLOT_SM;
-      end else if (slot_start_q && TRAIL_SLOTS[slot_id_q]) begin
-        started_q[slot_id_q] <= 1'b1;
-        if (!slot_overhead_q) begin
-          plain_q[slot_id_q] <= 1'b1;
-        end
+        plain_q <= slot_mask_t'(!slot_overhead_q) << SLOT_SM;
+      end else if (slot_start_q && !slot_overhead_q) begin
+        plain_q[slot_id_q] <= 1'b1;
       end
     end
   end
@@ -705,27 +674,36 @@ module bdo_oh_extract
   assert property (@(posedge clk) disable iff (!rst_n) slot_start_q && !slot_overhead_q |->
       TRAIL_SLOTS[slot_id_q]);
 
-  // Trail service: a trail starts once between two SM slots and once with overhead in a
-  // received frame. Every present trail runs in a frame whose four rows were all captured,
-  // counted from word 0 to word 0, with overhead unless a pass or tail served it.
-  a_trail_once_per_launch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_start_q && TRAIL_SLOTS[slot_id_q] && slot_id_q != SLOT_SM |-> !started_q[slot_id_q]);
+  // Trail service: a trail starts once with overhead in a received frame and at most once
+  // without overhead between two SM slots. Every present trail runs with overhead in a
+  // frame whose four rows were all captured, counted from word 0 to word 0, whatever
+  // passes or tails ran in it.
   a_trail_overhead_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_start_q && slot_overhead_q && TRAIL_SLOTS[slot_id_q] |-> !served_q[slot_id_q]);
+  a_trail_plain_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_start_q && !slot_overhead_q && slot_id_q != SLOT_SM |-> !plain_q[slot_id_q]);
   a_trail_every_frame :
   assert property (@(posedge clk) disable iff (!rst_n) in_frame_start && rows_seen_q == '1 |->
-      ((served_q | plain_q) & TRAIL_SLOTS) == TRAIL_SLOTS);
+      (served_q & TRAIL_SLOTS) == TRAIL_SLOTS);
 
-  // Latching
+  // Latching: a pass needs a pending strobe, never starts a frame, and every slot without
+  // overhead belongs to an open latch
   a_frame_launch_closed :
   assert property (@(posedge clk) disable iff (!rst_n) frame_launch |-> !latch_open_now);
+  a_pass_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_req_q |-> pending_q && !latch_open_q);
+  a_pass_not_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_launch |-> !group_launch);
+  a_plain_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) plain_launch |-> pass_launch || flush_on);
+  a_plain_latches :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_start_q && !slot_overhead_q |->
+      slot_latch_q);
   a_latch_complete :
   assert property (@(posedge clk) disable iff (!rst_n) latch_close |->
-      (done_q & TRAIL_SLOTS) == TRAIL_SLOTS);
-  a_tail_latches :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_launch |-> abandon_q && latch_open_q);
+      (latched_q & TRAIL_SLOTS) == TRAIL_SLOTS);
   a_latched_after_pm :
   assert property (@(posedge clk) disable iff (!rst_n) counters_latched |-> $past(pm_latch_slot));
 

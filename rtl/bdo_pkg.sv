@@ -425,6 +425,7 @@ package bdo_pkg;
   typedef struct packed {
     logic missing_rsp;
     logic unexpected_rsp;
+    logic latency_drop;  // words in flight dropped at a latency change
   } tx_events_t;
 
   // REGISTER BLOCK VIEW
@@ -443,6 +444,7 @@ package bdo_pkg;
     chan_status_t                     chan;
     logic [31:0]                      fec_corrected;  // latched
     logic [31:0]                      fec_uncorrectable;  // latched
+    logic [3:0]                       tx_latency;  // client latency in use
   } bdo_status_t;
 
   typedef struct packed {

@@ -54,6 +54,7 @@ module bdo_regs
   localparam addr_t ADDR_ACTION_STATUS = 16'h0304;
   localparam addr_t ADDR_PT_STATUS = 16'h0308;
   localparam addr_t ADDR_FTFL_STATUS = 16'h030C;
+  localparam addr_t ADDR_TX_STATUS = 16'h0310;
   localparam addr_t ADDR_APS_STATUS = 16'h0320;  // + 4l
   localparam addr_t ADDR_GCC_STATUS = 16'h0340;  // + 4c
   localparam addr_t ADDR_DEFECT_STATUS = 16'h0400;  // + 4t
@@ -99,7 +100,7 @@ module bdo_regs
       | (CFG.ftfl ? 32'h0000_0004 : 32'h0)
       | (CFG.aps ? 32'h0000_FF00 : 32'h0)
       | (CFG.gcc ? 32'h0077_0000 : 32'h0);
-  localparam data_t EVENT_BITS = 32'h0000_0007;
+  localparam data_t EVENT_BITS = 32'h0000_000F;
 
   // Slot-held fields in the counter RAM
   localparam logic [7:0] DEFECT_FIELD_BITS = 8'hFF;
@@ -297,6 +298,7 @@ module bdo_regs
     event_set[0] = events.tx.missing_rsp;
     event_set[1] = events.tx.unexpected_rsp;
     event_set[2] = events.counters_latched;
+    event_set[3] = events.tx.latency_drop;
   end
 
   // STICKY BITS AND MASKS
@@ -560,6 +562,7 @@ module bdo_regs
           present   = CFG.ftfl;
           dec_rdata = {16'd0, status.chan.ftfl_bwd, status.chan.ftfl_fwd};
         end
+        ADDR_TX_STATUS:         dec_rdata = {28'd0, status.tx_latency};
         ADDR_ALIGN_STICKY: begin
           read_only       = 1'b0;
           dec_rdata       = align_sticky;

@@ -71,6 +71,7 @@ module bdo_top
   gcc_pair_t      [GCC_CHANNELS-1:0] gcc_tx_head;
   logic           [GCC_CHANNELS-1:0] gcc_tx_pop;
   tx_events_t                        tx_events;
+  logic           [3:0]              tx_latency;
   ram_req_t                          trail_ram_req;
   ram_rsp_t                          trail_ram_rsp;
   ram_req_t                          chan_ram_req;
@@ -209,7 +210,8 @@ module bdo_top
     .bwd_take      (bwd_take),
     .gcc_tx_head   (gcc_tx_head),
     .gcc_tx_pop    (gcc_tx_pop),
-    .events        (tx_events)
+    .events        (tx_events),
+    .latency       (tx_latency)
   );
 
   // REGISTERS AND SHARED RAM
@@ -221,6 +223,7 @@ module bdo_top
     status.chan              = chan_status;
     status.fec_corrected     = fec_corrected;
     status.fec_uncorrectable = fec_uncorrectable;
+    status.tx_latency        = tx_latency;
     events.chan              = chan_events;
     events.tx                = tx_events;
     events.counters_latched  = counters_latched;

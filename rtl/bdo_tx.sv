@@ -25,7 +25,8 @@ module bdo_tx
     output logic           [  MAX_TRAILS-1:0] bwd_take,
     input  gcc_pair_t      [GCC_CHANNELS-1:0] gcc_tx_head,
     output logic           [GCC_CHANNELS-1:0] gcc_tx_pop,
-    output tx_events_t                        events
+    output tx_events_t                        events,
+    output logic           [             3:0] latency
 );
 
   // TYPES AND CONSTANTS
@@ -123,42 +124,98 @@ module bdo_tx
   // t0 + L + 2 and line_tx in t0 + L + 3. The BIP-8 fold and sum run beside the data path.
 
   // Only the valid bit of a token is delayed, and it is dropped once answered. Tokens stay in
-  // order, so a second position counter at the join rebuilds the markers. The latency in use
-  // follows the register only while no response is awaited, so responses already on their way
-  // keep the old latency.
-  logic [MAX_LATENCY:1] in_flight_q;  // bit k: launched k cycles ago, not yet answered
-  logic [MAX_LATENCY:0] token_age;
-  logic [MAX_LATENCY:0] awaiting_mask;  // ages up to the latency in use
-  logic [          3:0] latency_q;
-  logic                 rsp_expected;
+  // order, so a second position counter at the join rebuilds the markers.
+  //
+  // A new latency is taken when no earlier word awaits its response, or with the request of
+  // word 0 of row 1. The words then in flight keep their latency in a second token line. When
+  // the latency shrinks, those still awaiting when the first word of the new latency is due
+  // are dropped, because line_tx cannot carry them in order, and the join position jumps to
+  // that first word, which is word 0 of row 1.
+  typedef logic [MAX_LATENCY:0] ages_t;  // bit k: launched k cycles ago
+
+  function automatic ages_t ages_up_to(input logic [3:0] limit);
+    ages_t mask;
+    for (int unsigned age = 0; age <= MAX_LATENCY; age++) begin
+      mask[age] = age <= limit;
+    end
+    return mask;
+  endfunction
+
+  ages_t       in_flight_q;  // latency in use, answered and unlaunched ages clear
+  ages_t       before_q;  // words requested before the last take, same form
+  logic  [3:0] latency_q;
+  logic  [3:0] before_latency_q;
+  logic        resync_q;  // the next word of the latency in use joins as word 0 of row 1
+  mfas_t       resync_mfas_q;
+
+  logic        sof_request;
+  logic        latency_idle;
+  logic        take;
+  logic        take_frame;
+  logic  [3:0] latency_now;
+  ages_t       now_ages;
+  ages_t       before_ages;
+  logic  [3:0] before_latency;
+  logic        now_due;
+  logic        before_due;
+  logic        drop;
+  logic        rsp_expected;
+  logic        resync_now;
+  mfas_t       resync_mfas;
+
+  assign sof_request = client_tx_req.valid && client_tx_req.sof;
+  assign latency_idle = (in_flight_q == '0) && (before_q == '0);
+  assign take = (tx_cfg.client_latency != latency_q) && (latency_idle || sof_request);
+  assign take_frame = take && !latency_idle;
+  assign latency_now = take ? tx_cfg.client_latency : latency_q;
+
+  always_comb begin
+    now_ages       = take_frame ? ages_t'(launch) : (in_flight_q | ages_t'(launch));
+    before_ages    = take_frame ? in_flight_q : before_q;
+    before_latency = take_frame ? latency_q : before_latency_q;
+  end
+
+  assign now_due      = now_ages[latency_now];
+  assign drop         = now_due && (before_ages != '0);
+  assign before_due   = before_ages[before_latency] && !now_due;
+  assign rsp_expected = now_due || before_due;
+  assign resync_now   = take_frame || resync_q;
+  assign resync_mfas  = take_frame ? issue_q.mfas : resync_mfas_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight_q <= '0;
-      latency_q   <= '0;
+      in_flight_q      <= '0;
+      before_q         <= '0;
+      latency_q        <= '0;
+      before_latency_q <= '0;
+      resync_q         <= 1'b0;
+      resync_mfas_q    <= '0;
     end else begin
-      in_flight_q <= token_age[MAX_LATENCY-1:0] & awaiting_mask[MAX_LATENCY:1];
-      if ((token_age & awaiting_mask) == '0) begin
-        latency_q <= tx_cfg.client_latency;
-      end
+      in_flight_q      <= (now_ages << 1) & ages_up_to(latency_now);
+      before_q         <= drop ? '0 : (before_ages << 1) & ages_up_to(before_latency);
+      latency_q        <= latency_now;
+      before_latency_q <= before_latency;
+      resync_q         <= resync_now && !now_due;
+      resync_mfas_q    <= resync_mfas;
     end
   end
 
-  always_comb begin
-    for (int unsigned age = 0; age <= MAX_LATENCY; age++) begin
-      awaiting_mask[age] = age <= latency_q;
-    end
-  end
-
-  assign token_age    = {in_flight_q, launch};
-  assign rsp_expected = token_age[latency_q];
+  assign latency = latency_q;
 
   // JOIN
   position_t  arrive_q;  // position of the next token to join
+  position_t  arrive;
   logic       join_valid_q;
   position_t  join_position_q;
   word_t      join_data_q;
   tx_events_t events_q;
+
+  always_comb begin
+    arrive = arrive_q;
+    if (now_due && resync_now) begin
+      arrive = '{row: '0, word: '0, mfas: resync_mfas};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,9 +227,10 @@ module bdo_tx
       join_valid_q            <= rsp_expected;
       events_q.missing_rsp    <= rsp_expected && !client_tx_rsp.valid;
       events_q.unexpected_rsp <= !rsp_expected && client_tx_rsp.valid;
+      events_q.latency_drop   <= drop;
       if (rsp_expected) begin
-        arrive_q        <= next_position(arrive_q);
-        join_position_q <= arrive_q;
+        arrive_q        <= next_position(arrive);
+        join_position_q <= arrive;
       end
     end
   end
@@ -561,6 +619,34 @@ module bdo_tx
     |-> line_tx.valid == check_launch_q[int'(latency_q)+PIPE_DEPTH-1]);
 
   assert property (@(posedge clk) disable iff (!rst_n) line_tx.sof |-> line_tx.valid);
+
+  // Latency take point: a new value never waits past a request of word 0 of row 1, words in
+  // flight have one earlier latency, and only a smaller latency drops words
+  logic [3:0] check_last_latency_q;
+  logic       check_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_last_latency_q <= '0;
+      check_take_q         <= 1'b0;
+    end else begin
+      check_last_latency_q <= latency_q;
+      check_take_q         <= take;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sof_request && (tx_cfg.client_latency != latency_q) |-> take);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    latency_q != check_last_latency_q |-> check_take_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_frame |-> before_q == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> latency_now < before_latency);
+
+  assert property (@(posedge clk) disable iff (!rst_n) now_due && resync_now |-> sof_request
+    || resync_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !(events.missing_rsp && events.unexpected_rsp));

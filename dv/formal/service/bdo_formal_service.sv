@@ -106,11 +106,10 @@ module bdo_formal_service
   localparam slot_mask_t PM_BIT = slot_mask_t'(1) << SLOT_PM;
 
   // SERVICE BOUNDS
-  // Cycles from a row's capture to a slot start. With overhead, a row-1 group can wait
-  // for a latching pass of every trail launched just before the capture, and a later
-  // group for one pass or tail slot. PM then also waits for the row-2 trails that a
-  // latching pass still owes. A trail left to the tail of an abandoned frame waits for
-  // the channel slots of its row and for the pass or tail slots of lower trails.
+  // Cycles from a row's capture to the start of a slot with overhead. A row-1 group can
+  // wait for a latching pass of every trail launched just before the capture, and a later
+  // group for one pass or tail slot. PM then also waits for the row-2 trails that a pass
+  // or tail still owes.
   function automatic int unsigned slot_length(input int unsigned id, input logic overhead);
     int unsigned cycles;
     cycles = CHANNEL_CYCLES;
@@ -146,18 +145,6 @@ module bdo_formal_service
       bound += PASS_SLOT_CYCLES * count_ones(TRAILS & ~SM_BIT & ~group_mask(row_t'(2)));
     end
     return bound;
-  endfunction
-
-  function automatic int unsigned tail_bound(input int unsigned id);
-    return 2 + PASS_SLOT_CYCLES * count_ones(TRAILS & below(id)) +
-        CHANNEL_CYCLES * count_ones(group_mask(slot_row(id)) & ~TRAILS);
-  endfunction
-
-  function automatic int unsigned service_bound(input int unsigned id);
-    if (is_trail_slot(id) && slot_row(id) != '0 && tail_bound(id) > overhead_bound(id)) begin
-      return tail_bound(id);
-    end
-    return overhead_bound(id);
   endfunction
 
   // DESIGN UNDER TEST
@@ -219,35 +206,58 @@ module bdo_formal_service
   end
 
   // SLOT HISTORY
-  // A frame runs from one SM slot to the next, because SM opens every row-1 group and
-  // every pass
+  // Every row-1 group and every pass begins with SM. A latch opens with a latching SM
+  // slot and ends with the latching PM slot.
   logic       trail_start;
-  logic       frame_start;
-  slot_mask_t started;  // trail slots started in this frame
+  logic       sm_start;
+  logic       plain_start;
+  slot_mask_t started;  // trail slots started since the last SM slot
   slot_mask_t started_now;  // the same, with a start in this cycle
-  logic       frame_latch;  // the SM slot of this frame latches
+  slot_mask_t plain;  // trail slots started without overhead since the last SM slot
+  slot_mask_t plain_now;  // the same, with a start in this cycle
+  logic       latch_live;  // a latching SM slot started and the latching PM slot has not
+  logic       latch_live_now;  // the same, with a start in this cycle
 
   assign trail_start = slot.start && TRAILS[slot.id];
-  assign frame_start = slot.start && slot.id == SLOT_SM;
+  assign sm_start    = slot.start && slot.id == SLOT_SM;
+  assign plain_start = slot.start && !slot.overhead;
 
   always_comb begin
     started_now = started;
-    if (frame_start) begin
+    if (sm_start) begin
       started_now = SM_BIT;
     end else if (trail_start) begin
       started_now[slot.id] = 1'b1;
     end
   end
 
+  always_comb begin
+    plain_now = plain;
+    if (sm_start) begin
+      plain_now = slot.overhead ? '0 : SM_BIT;
+    end else if (plain_start) begin
+      plain_now[slot.id] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    latch_live_now = latch_live;
+    if (sm_start && slot.latch) begin
+      latch_live_now = 1'b1;
+    end else if (trail_start && slot.id == SLOT_PM && slot.latch) begin
+      latch_live_now = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started     <= '0;
-      frame_latch <= 1'b0;
+      started    <= '0;
+      plain      <= '0;
+      latch_live <= 1'b0;
     end else begin
       started <= started_now;
-      if (frame_start) begin
-        frame_latch <= slot.latch;
-      end
+      plain <= plain_now;
+      latch_live <= latch_live_now;
     end
   end
 
@@ -292,10 +302,9 @@ module bdo_formal_service
   end
 
   // OPEN SERVICE
-  // A captured row owes a start to each of its slots, except to a trail already started
-  // in this frame. Row 1 opens a new frame, so it owes both of its slots. The frame is
-  // judged one cycle after the capture, when the sequencer decides it, so a pass
-  // launched in the capture cycle counts.
+  // A captured row owes a start with overhead to each of its slots, whatever a pass or
+  // tail has run. The debt is raised one cycle after the capture, when the sequencer has
+  // taken it, and only a start with overhead pays it.
   logic                 capture_q;
   wait_t [SLOT_IDS-1:0] waiting;  // cycles since the capture, 0 when nothing is owed
 
@@ -312,16 +321,14 @@ module bdo_formal_service
       localparam row_t ROW = slot_row(id);
       logic owed_now;
 
-      assign owed_now = capture_q && capture_last_row == ROW && (ROW == '0 || !is_trail_slot(
-          id
-      ) || !started_now[id]);
+      assign owed_now = capture_q && capture_last_row == ROW;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           waiting[id] <= '0;
         end else if (owed_now) begin
           waiting[id] <= wait_t'(2);
-        end else if (slot.start && slot.id == slot_id_e'(id)) begin
+        end else if (slot.start && slot.overhead && slot.id == slot_id_e'(id)) begin
           waiting[id] <= '0;
         end else if (waiting[id] != '0 && waiting[id] != '1) begin
           waiting[id] <= waiting[id] + 1'b1;
@@ -381,18 +388,24 @@ module bdo_formal_service
   a_slot_present :
   assert property (@(posedge clk) disable iff (!rst_n) !slot.start || PRESENT[slot.id]);
   a_plain_trails_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(slot.start && !slot.overhead) || TRAILS[slot.id]);
+  assert property (@(posedge clk) disable iff (!rst_n) !plain_start || TRAILS[slot.id]);
 
-  // Each trail is started once per frame
-  a_trail_once_per_frame :
+  // A trail starts without overhead at most once between two SM slots. With overhead it
+  // starts only to pay a capture of its row (a_overhead_current below), so at most once
+  // per frame.
+  a_trail_plain_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(trail_start && !frame_start) || !started[slot.id]);
+      !(plain_start && !sm_start) || !plain[slot.id]);
 
-  // Every trail of a frame latches when its SM slot did, and PM latches last
-  a_latch_one_frame :
+  // A slot without overhead only latches, every trail slot that starts while a latch is
+  // open latches, SM opens a latch only when none is open, and PM closes it last
+  a_plain_latches :
+  assert property (@(posedge clk) disable iff (!rst_n) !plain_start || slot.latch);
+  a_latch_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(trail_start && !frame_start) || slot.latch == frame_latch);
+      !(trail_start && !sm_start) || slot.latch == latch_live);
+  a_latch_sm_opens :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sm_start && slot.latch) || !latch_live);
   a_latch_pm_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(trail_start && slot.id == SLOT_PM && slot.latch) || (started | PM_BIT) == TRAILS);
@@ -401,16 +414,15 @@ module bdo_formal_service
     if (is_present_slot(id)) begin : g_present
       localparam row_t ROW = slot_row(id);
       localparam int unsigned OVERHEAD_BOUND = overhead_bound(id);
-      localparam int unsigned SERVICE_BOUND = service_bound(id);
 
       // The next row's word 0 can arrive ROW_WORDS cycles after the capture
       if (OVERHEAD_BOUND >= ROW_WORDS) begin : g_late
         $error("slot %0d can start %0d cycles after its capture", id, OVERHEAD_BOUND);
       end
 
-      // Every slot owed by a capture starts within its bound
+      // Every slot owed by a capture starts with overhead within its bound
       a_service_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(waiting[id]) <= SERVICE_BOUND);
+      assert property (@(posedge clk) disable iff (!rst_n) int'(waiting[id]) <= OVERHEAD_BOUND);
 
       // A slot with overhead starts while the row buffer holds its row
       a_overhead_current :
@@ -418,12 +430,10 @@ module bdo_formal_service
           !(slot.start && slot.overhead && slot.id == slot_id_e'(id)) || (waiting[id] != '0
           && capture_last_row == ROW && int'(capture_cycles) <= OVERHEAD_BOUND));
 
-      // A group takes over the trails of its row that a pass has not started, so only
-      // the tail of an abandoned latching frame serves an owed trail without overhead
-      a_group_ahead_of_pass :
+      // A pass or tail never runs a trail whose row is waiting for it
+      a_no_plain_while_owed :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(slot.start && !slot.overhead && slot.id == slot_id_e'(id) && waiting[id] != '0)
-          || slot.latch);
+          !(plain_start && slot.id == slot_id_e'(id)) || waiting[id] == '0);
     end
   end
 
@@ -433,39 +443,34 @@ module bdo_formal_service
   localparam slot_mask_t ROW2_TRAILS = TRAILS & group_mask(row_t'(1));
 
   slot_mask_t  dut_group;
-  slot_mask_t  dut_done;
+  slot_mask_t  dut_latched;
   slot_mask_t  dut_owed;
   slot_mask_t  launch_set;  // slots the pending group will run
   logic        dut_running;
   logic        dut_overhead;
+  logic        dut_open;
+  logic        dut_flush;
   int unsigned slot_left;  // cycles before the running slot ends, 0 in its last cycle
   int unsigned latch_wait;  // a row-1 group waits for the rest of an open latch
-  int unsigned pm_wait;  // PM can wait for the row-2 trails a latching pass still owes
-  logic        frame_latch_now;
+  int unsigned pm_wait;  // PM can wait for the row-2 trails a pass or tail still owes
   logic        frame_open;  // a latching frame launched by row 1 and not abandoned
 
   always_comb begin
     dut_group    = u_dut.group_q;
-    dut_done     = u_dut.done_q;
+    dut_latched  = u_dut.latched_q;
     dut_owed     = u_dut.owed;
     dut_running  = u_dut.slot_active_q;
     dut_overhead = u_dut.slot_overhead_q;
+    dut_open     = u_dut.latch_open_q;
+    dut_flush    = u_dut.flush_on;
     launch_set   = group_mask(u_dut.group_row_q);
-    if (u_dut.group_row_q != '0) begin
-      launch_set = launch_set & ~dut_done;
-      if (u_dut.group_skip_q) begin
-        launch_set = launch_set & ~TRAILS;
-      end
-    end
-    slot_left = 0;
+    slot_left    = 0;
     if (dut_running) begin
       slot_left = slot_length(int'(u_dut.slot_id_q), dut_overhead) - 1 - int'(u_dut.phase_q);
     end
-    latch_wait = u_dut.latch_open_q ? PASS_SLOT_CYCLES * count_ones(TRAILS & ~dut_done) : 0;
-    pm_wait = PASS_SLOT_CYCLES * count_ones(ROW2_TRAILS & ~dut_done);
-    frame_latch_now = frame_start ? slot.latch : frame_latch;
-    frame_open = u_dut.latch_open_q && !u_dut.pass_q && !u_dut.abandon_q && oh_valid_q
-        && !capture_restarted;
+    latch_wait = dut_open ? PASS_SLOT_CYCLES * count_ones(TRAILS & ~dut_latched) : 0;
+    pm_wait = dut_open ? PASS_SLOT_CYCLES * count_ones(ROW2_TRAILS & ~dut_latched) : 0;
+    frame_open = dut_open && !u_dut.abandon_q && oh_valid_q && !capture_restarted;
   end
 
   // Input history
@@ -497,7 +502,7 @@ module bdo_formal_service
       && (!dut_running || (PRESENT[u_dut.slot_id_q] && (dut_overhead || TRAILS[u_dut.slot_id_q])
       && int'(u_dut.phase_q) < slot_length(
       int'(u_dut.slot_id_q), dut_overhead
-  ) && (!TRAILS[u_dut.slot_id_q] || dut_done[u_dut.slot_id_q]))));
+  ) && (!TRAILS[u_dut.slot_id_q] || dut_latched[u_dut.slot_id_q]))));
   l_phase_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dut_running && !u_dut.slot_start_q) || (since_start == int'(u_dut.phase_q)
@@ -510,29 +515,25 @@ module bdo_formal_service
   // Slot sets
   l_masks :
   assert property (@(posedge clk) disable iff (!rst_n) (dut_group & ~PRESENT) == '0
-      && (dut_done & ~TRAILS) == '0 && (dut_group & dut_done) == '0
-      && (started & ~TRAILS) == '0 && started_now == dut_done);
+      && (dut_latched & ~TRAILS) == '0 && (started & ~TRAILS) == '0 && started_now == dut_latched
+      && (plain & ~TRAILS) == '0);
   l_group_row :
   assert property (@(posedge clk) disable iff (!rst_n) dut_group == '0
       || (capture_seen && (dut_group & ~group_mask(
       capture_last_row
   )) == '0));
   l_group_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) (dut_group & TRAILS) == '0
-      || (!u_dut.group_skip_q && (group_mask(
+  assert property (@(posedge clk) disable iff (!rst_n) (dut_group & TRAILS) == '0 || (group_mask(
       capture_last_row
-  ) & TRAILS & ~dut_done & ~dut_group) == '0));
+  ) & TRAILS & ~dut_latched & ~dut_group) == '0);
   l_pending_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !u_dut.group_pending_q
       || (dut_group == '0 && !(dut_running && dut_overhead) && capture_seen
       && u_dut.group_row_q == capture_last_row));
   l_pending_age :
   assert property (@(posedge clk) disable iff (!rst_n) !(u_dut.group_pending_q
-      && (u_dut.group_row_q != '0 || !u_dut.latch_open_q))
+      && (u_dut.group_row_q != '0 || !dut_open))
       || int'(capture_cycles) + slot_left <= PASS_SLOT_CYCLES);
-  l_skip_later_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !u_dut.group_skip_q || u_dut.group_row_q != '0);
   l_group_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(dut_running && dut_overhead) || (dut_group & below(
@@ -540,46 +541,63 @@ module bdo_formal_service
   )) == '0);
   l_flush_order :
   assert property (@(posedge clk) disable iff (!rst_n) !(dut_running && !dut_overhead)
-      || (u_dut.flush_on && (dut_owed & below(
+      || (dut_flush && (dut_owed & below(
       int'(u_dut.slot_id_q) + 1
   )) == '0 && (dut_group & ~PM_BIT) == '0));
   l_first_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) dut_done[SLOT_SM]
-      || (!dut_running && dut_group == '0 && !u_dut.latch_open_q && !u_dut.pass_q
+  assert property (@(posedge clk) disable iff (!rst_n) dut_latched[SLOT_SM]
+      || (!dut_running && dut_group == '0 && !dut_open && plain == '0
       && (capture_seen ? capture_q && u_dut.group_pending_q && u_dut.group_row_q == '0 :
       !u_dut.group_pending_q)));
 
+  // SM opens every frame and pass, so nothing has started after it and only GCC0 of its
+  // own group can be waiting
+  l_sm_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dut_running && u_dut.slot_id_q == SLOT_SM) || (dut_latched == SM_BIT
+      && (dut_group & ~(dut_overhead ? group_mask(
+      row_t'(0)
+  ) : '0)) == '0));
+
+  // Trails run without overhead since the last SM slot
+  l_plain_latched :
+  assert property (@(posedge clk) disable iff (!rst_n) (plain_now & ~dut_latched) == '0);
+  l_plain_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !dut_flush || (plain_now & dut_owed) == '0);
+
   // Latching
   l_pass_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !u_dut.pass_req_q || !u_dut.latch_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !u_dut.pass_req_q
+      || (!dut_open && u_dut.pending_q));
   l_row1_timer :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(u_dut.group_pending_q && u_dut.group_row_q == '0)
       || (!u_dut.pass_req_q && int'(u_dut.idle_count_q) + 1 == int'(capture_cycles)));
   l_abandon_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !u_dut.abandon_q || u_dut.latch_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !u_dut.abandon_q || dut_open);
   l_row1_abandons :
   assert property (@(posedge clk) disable iff (!rst_n) !(u_dut.group_pending_q
-      && u_dut.group_row_q == '0 && u_dut.latch_open_q) || u_dut.abandon_q);
-  l_latch_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!u_dut.latch_open_q || frame_latch_now) && (!frame_latch_now || u_dut.latch_open_q
-      || dut_done == TRAILS));
+      && u_dut.group_row_q == '0 && dut_open) || u_dut.abandon_q);
+  l_latch_live :
+  assert property (@(posedge clk) disable iff (!rst_n) latch_live_now == (dut_open
+      && !(dut_running && u_dut.slot_id_q == SLOT_PM && u_dut.slot_latch_q)));
   l_latch_pm :
-  assert property (@(posedge clk) disable iff (!rst_n) !(u_dut.latch_open_q && dut_done[SLOT_PM])
-      || (dut_running && u_dut.slot_id_q == SLOT_PM && u_dut.slot_latch_q && dut_done == TRAILS));
+  assert property (@(posedge clk) disable iff (!rst_n) !(dut_open && dut_latched[SLOT_PM])
+      || (dut_running && u_dut.slot_id_q == SLOT_PM && u_dut.slot_latch_q
+      && dut_latched == TRAILS));
   l_slot_latch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(dut_running && TRAILS[u_dut.slot_id_q]) || u_dut.slot_latch_q == frame_latch_now);
+      !(dut_running && TRAILS[u_dut.slot_id_q]) || u_dut.slot_latch_q == dut_open);
+  l_open_sm :
+  assert property (@(posedge clk) disable iff (!rst_n) !dut_open || dut_latched[SLOT_SM]);
   l_frame_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !frame_open || (!u_dut.group_skip_q && capture_words < wait_t'(ROW_WORDS)));
+      !frame_open || capture_words < wait_t'(ROW_WORDS));
 
   for (genvar id = 0; id < SLOT_IDS; id++) begin : g_lemma
     if (is_present_slot(id)) begin : g_present
       localparam row_t ROW = slot_row(id);
       localparam int unsigned OVERHEAD_BOUND = overhead_bound(id);
-      localparam int unsigned SERVICE_BOUND = service_bound(id);
       localparam logic TRAIL = is_trail_slot(id);
 
       logic pending_here;
@@ -593,9 +611,8 @@ module bdo_formal_service
           && capture_last_row == ROW && capture_cycles == waiting[id] && !capture_q));
       l_wait_source :
       assert property (@(posedge clk) disable iff (!rst_n) waiting[id] == '0
-          || (u_dut.slot_start_q && u_dut.slot_id_q == slot_id_e'(id)) || pending_here
-          || dut_group[id] || (TRAIL && dut_owed[id] && u_dut.group_skip_q
-          && u_dut.group_row_q == ROW && u_dut.latch_open_q && u_dut.abandon_q));
+          || (u_dut.slot_start_q && dut_overhead && u_dut.slot_id_q == slot_id_e'(id))
+          || pending_here || dut_group[id]);
       l_wait_owed :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(dut_group[id] || (pending_here && !capture_q)) || waiting[id] != '0);
@@ -615,50 +632,51 @@ module bdo_formal_service
           || (capture_seen && capture_last_row == ROW
           && int'(capture_cycles) <= OVERHEAD_BOUND + int'(u_dut.phase_q)));
       if (TRAIL && ROW != '0) begin : g_later_trail
-        l_bound_tail :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            !(dut_owed[id] && u_dut.group_skip_q && u_dut.group_row_q == ROW
-            && (waiting[id] != '0 || capture_q)) || int'(capture_cycles) + slot_left + 1
-            + cycles_ahead(
-            u_dut.group_pending_q ? launch_set : dut_group, SLOT_IDS
-        ) + PASS_SLOT_CYCLES * count_ones(
-            dut_owed & below(id)
-        ) <= SERVICE_BOUND);
         l_frame_rows :
         assert property (@(posedge clk) disable iff (!rst_n) !frame_open
-            || (ROW < capture_last_row ? dut_done[id] : ROW > capture_last_row ? !dut_done[id]
-            : dut_done[id] || dut_group[id] || pending_here));
+            || (ROW < capture_last_row ? dut_latched[id] : ROW > capture_last_row ?
+            !dut_latched[id] : dut_latched[id] || dut_group[id] || pending_here));
       end
     end
   end
 
   // REACHABILITY
-  logic frame_pass;  // the SM slot of this frame started a pass
+  logic frame_pass;  // the last SM slot started a pass
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_pass <= 1'b0;
-    end else if (frame_start) begin
+    end else if (sm_start) begin
       frame_pass <= !slot.overhead;
     end
   end
 
   c_sm_served :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_start && slot.overhead);
+  cover property (@(posedge clk) disable iff (!rst_n) sm_start && slot.overhead);
   c_tail_slot :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      trail_start && !frame_start && !slot.overhead && frame_latch && !frame_pass);
+  cover property (@(posedge clk) disable iff (!rst_n) plain_start && !sm_start && !frame_pass);
 
   // Pass and the row groups that meet it
-  // A group slot of rows 2 to 4 in a pass frame with trails not yet started went
-  // ahead of the pass.
+  // A group slot of rows 2 to 4 with trails of the pass not yet started went ahead of it.
+  // A trail that the pass already ran is served again with overhead, inside the latch
+  // or after it.
   c_latching_pass :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_start && !slot.overhead && slot.latch);
+  cover property (@(posedge clk) disable iff (!rst_n) sm_start && !slot.overhead && slot.latch);
   c_group_during_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
-      slot.start && slot.overhead && !frame_start && frame_pass && (started & TRAILS) != TRAILS);
+      slot.start && slot.overhead && !sm_start && frame_pass && (started & TRAILS) != TRAILS);
   c_pm_in_latching_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
       slot.start && slot.overhead && slot.id == SLOT_PM && frame_pass && slot.latch);
+  // Without TCM levels only SM and PM remain, and neither can latch twice: PM closes the
+  // latch and SM waits for it to close
+  if (CFG.tcm_levels != 0) begin : g_relatch
+    c_relatch :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        trail_start && slot.overhead && slot.latch && plain[slot.id]);
+  end
+  c_served_after_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trail_start && slot.overhead && !slot.latch && frame_pass && plain[slot.id]);
 
 endmodule

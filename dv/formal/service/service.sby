@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 64
+cover: depth 76
 cover: vcd_sim on
 
 [engines]

@@ -9,11 +9,13 @@ module tb_formal_service;
   localparam int unsigned GAP_AFTER_WORD = 20;
   localparam int unsigned SWEEP_CYCLES = 80;  // pass start to row capture offsets
   localparam int unsigned TRAIL_FRAMES = 2;
+  localparam int unsigned STOP_STROBE_DELAY = 100;  // after the first run-out
 
   typedef enum int unsigned {
     STROBE_NONE,
     STROBE_BEFORE,  // the frame latches
-    STROBE_AFTER    // the next frame or pass latches
+    STROBE_AFTER,   // the next frame or pass latches
+    STROBE_STOP     // the strobe falls in the stop, after the first run-out of the timer
   } strobe_e;
 
   logic          clk;
@@ -131,20 +133,27 @@ module tb_formal_service;
   endtask
 
   // The line stops before word stop_word of the first frame and resumes so that the
-  // word arrives offset cycles after the idle timer has run out. With the stop before
-  // a row's word 0, the idle pass or the tail of the abandoned frame is running when
-  // that row is captured.
+  // word arrives offset cycles after the idle timer has run out, the second time for a
+  // strobe in the stop. With the stop before a row's word 0, the pass or the tail of the
+  // abandoned frame is running when that row is captured.
   task automatic stop_and_resume(input int unsigned stop_word, input strobe_e strobe,
                                  input int unsigned offset);
     longint row1_cycle;
+    longint resume_cycle;
     apply_reset();
     send_word(1'b0, 0, 0, strobe == STROBE_BEFORE);
-    row1_cycle = cycle;
+    row1_cycle   = cycle;
+    resume_cycle = row1_cycle + longint'(IDLE_PASS_CYCLES + offset);
+    if (strobe == STROBE_STOP) begin
+      resume_cycle += longint'(IDLE_PASS_CYCLES);
+    end
     for (int unsigned fword = 0; fword < stop_word; fword++) begin
       send_word(1'b1, fword, 0, strobe == STROBE_AFTER && fword == 1);
     end
-    while (cycle < row1_cycle + longint'(IDLE_PASS_CYCLES + offset)) begin
-      send_word(1'b0, 0, 0, 1'b0);
+    while (cycle < resume_cycle) begin
+      send_word(1'b0, 0, 0,
+                strobe == STROBE_STOP
+                && cycle == row1_cycle + longint'(IDLE_PASS_CYCLES + STOP_STROBE_DELAY));
     end
     for (int unsigned fword = stop_word; fword < FRAME_WORDS; fword++) begin
       send_word(1'b1, fword, 0, 1'b0);
@@ -165,17 +174,34 @@ module tb_formal_service;
 
   // REACHED CASES
   // Counted in the default build, so that each sweep shows it reached its case
+  int unsigned passes;
   int unsigned groups_ahead;  // a group launched while a pass or tail still owes slots
-  int unsigned rows1_ahead;  // the same for a row-1 group, which drops a plain pass
-  int unsigned pm_holds;  // PM waited for the trails a latching pass still owes
+  int unsigned pm_holds;  // PM waited for the trails a pass or tail still owes
   int unsigned rows1_waiting;  // cycles a row-1 group waited for a latch to close
   int unsigned tail_slots;
+  int unsigned served_after_plain;  // a trail served with overhead after its pass or tail slot
+  longint      latch_open_cycle;
+  bit          latch_by_frame;
+  longint      frame_latch_cycles;  // longest from a latching row-1 capture to counters_latched
+  longint      pass_latch_cycles;  // longest from a pass start to counters_latched
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_harness.u_default.u_dut.pass_launch) passes++;
+      if (u_harness.u_default.u_dut.frame_take || u_harness.u_default.u_dut.pass_launch) begin
+        latch_open_cycle = cycle;
+        latch_by_frame   = u_harness.u_default.u_dut.frame_take;
+      end
+      if (u_harness.u_default.counters_latched) begin
+        if (latch_by_frame && cycle - latch_open_cycle > frame_latch_cycles) begin
+          frame_latch_cycles = cycle - latch_open_cycle;
+        end
+        if (!latch_by_frame && cycle - latch_open_cycle > pass_latch_cycles) begin
+          pass_latch_cycles = cycle - latch_open_cycle;
+        end
+      end
       if (u_harness.u_default.u_dut.group_launch && u_harness.u_default.u_dut.owed != '0) begin
-        if (u_harness.u_default.u_dut.group_row_q == '0) rows1_ahead++;
-        else groups_ahead++;
+        groups_ahead++;
       end
       if (u_harness.u_default.u_dut.slot_go && u_harness.u_default.u_dut.hold_pm
           && u_harness.u_default.u_dut.group_next[SLOT_PM]) begin
@@ -185,13 +211,38 @@ module tb_formal_service;
           && u_harness.u_default.u_dut.latch_open_q) begin
         rows1_waiting++;
       end
-      if (u_harness.u_default.u_dut.tail_launch) tail_slots++;
+      if (u_harness.u_default.u_dut.plain_launch && !u_harness.u_default.u_dut.pass_launch) begin
+        tail_slots++;
+      end
+      if (u_harness.u_default.trail_start && u_harness.u_default.slot.overhead
+          && u_harness.u_default.plain[u_harness.u_default.slot.id]) begin
+        served_after_plain++;
+      end
     end
   end
 
   function automatic void expect_reached(input string name, input int unsigned count);
     $display("%s: %0d", name, count);
     if (count == 0) $fatal(1, "the test never reached the case: %s", name);
+  endfunction
+
+  // The stop falls before word 0 of the row named in the test, row 1 of the next frame
+  // for row1
+  function automatic int unsigned stop_word(input string name);
+    int unsigned row;
+    row = 0;
+    for (int unsigned index = 0; index + 3 < name.len(); index++) begin
+      if (name.substr(index, index + 2) == "row") begin
+        row = int'(name.getc(index + 3)) - int'("0");
+      end
+    end
+    if (row < 1 || row > ROWS) $fatal(1, "no row in test name %s", name);
+    return (row == 1) ? FRAME_WORDS : (row - 1) * ROW_WORDS;
+  endfunction
+
+  function automatic void expect_none(input string name, input int unsigned count);
+    $display("%s: %0d", name, count);
+    if (count != 0) $fatal(1, "the test reached a case it must not: %s", name);
   endfunction
 
   initial begin
@@ -213,53 +264,54 @@ module tb_formal_service;
       end
       "random_line": begin
         random_line(40 * FRAME_WORDS);
-        $display("groups ahead %0d, rows 1 ahead %0d, PM holds %0d, row-1 waits %0d, tails %0d",
-                 groups_ahead, rows1_ahead, pm_holds, rows1_waiting, tail_slots);
+        $display("passes %0d, groups ahead %0d, PM holds %0d, row-1 waits %0d, tails %0d", passes,
+                 groups_ahead, pm_holds, rows1_waiting, tail_slots);
+        $display("served after a pass or tail slot %0d", served_after_plain);
       end
       "idle_abandon": begin
         // Latching frame, then a stall past the idle timer before row 2
         send_word(1'b0, 0, 0, 1'b1);
         send_frames(2, 1'b1, 1'b0);
+        expect_reached("tail slots", tail_slots);
+        expect_reached("served after a tail slot", served_after_plain);
       end
-      "pass_row3": begin
-        sweep(2 * ROW_WORDS, STROBE_NONE);
+      "stop_row1", "stop_row2", "stop_row3", "stop_row4": begin
+        sweep(stop_word(test_name), STROBE_NONE);
+        expect_none("passes without a strobe", passes);
+        expect_none("tail slots", tail_slots);
+      end
+      "pass_row2_latch", "pass_row3_latch", "pass_row4_latch": begin
+        sweep(stop_word(test_name), STROBE_AFTER);
+        expect_reached("passes", passes);
         expect_reached("group ahead of a pass", groups_ahead);
-      end
-      "pass_row3_latch": begin
-        sweep(2 * ROW_WORDS, STROBE_AFTER);
-        expect_reached("group ahead of a pass", groups_ahead);
-        expect_reached("PM held", pm_holds);
-      end
-      "pass_row2_latch": begin
-        sweep(ROW_WORDS, STROBE_AFTER);
-        expect_reached("group ahead of a pass", groups_ahead);
-      end
-      "pass_row4_latch": begin
-        sweep(3 * ROW_WORDS, STROBE_AFTER);
-        expect_reached("group ahead of a pass", groups_ahead);
-      end
-      "pass_row1": begin
-        sweep(FRAME_WORDS, STROBE_NONE);
-        expect_reached("row-1 group drops a pass", rows1_ahead);
+        if (test_name != "pass_row4_latch") begin
+          expect_reached("served after a pass slot", served_after_plain);
+        end
+        if (test_name == "pass_row3_latch") expect_reached("PM held", pm_holds);
       end
       "pass_row1_latch": begin
         sweep(FRAME_WORDS, STROBE_AFTER);
         expect_reached("row-1 group waits for a latching pass", rows1_waiting);
       end
-      "tail_row2": begin
-        sweep(ROW_WORDS, STROBE_BEFORE);
-        expect_reached("tail slots", tail_slots);
-        expect_reached("group ahead of a tail", groups_ahead);
+      "strobe_in_stop_row2", "strobe_in_stop_row3": begin
+        sweep(stop_word(test_name), STROBE_STOP);
+        expect_reached("passes", passes);
+        expect_reached("group ahead of a pass", groups_ahead);
+        expect_reached("served after a pass slot", served_after_plain);
       end
-      "tail_row3": begin
-        sweep(2 * ROW_WORDS, STROBE_BEFORE);
+      "tail_row2", "tail_row3": begin
+        sweep(stop_word(test_name), STROBE_BEFORE);
         expect_reached("tail slots", tail_slots);
         expect_reached("group ahead of a tail", groups_ahead);
+        expect_reached("served after a tail slot", served_after_plain);
+        expect_none("passes", passes);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     repeat (100) @(posedge clk);
+    $display("longest latch, from the latching row-1 capture %0d, from the pass start %0d cycles",
+             frame_latch_cycles, pass_latch_cycles);
     $display("TEST PASSED: %s", test_name);
     $finish;
   end
