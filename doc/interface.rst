@@ -130,8 +130,9 @@ Such a word is dropped, and these are at most the old ``L`` minus the new
 ``L`` words requested last before the take point.
 
 * A dropped word's response is not taken, and no ``line_tx`` word is sent for
-  it. ``LATENCY_DROP`` in ``EVENT_STICKY`` is set by an event in the cycle in
-  which the first response under the new value is due.
+  it. ``LATENCY_DROP`` in ``EVENT_STICKY`` is set by an event in the cycle
+  after the one in which the first response under the new value is due, as
+  ``MISSING_RSP`` is for a response that does not come.
 * The client must not answer a dropped word. A response sent for it anyway is
   taken as the response of the new word due in that cycle, or sets
   ``UNEXPECTED_RSP`` when none is due.
