@@ -29,6 +29,7 @@ package bdo_model_pkg;
   localparam int unsigned ROW_BYTES = ROW_WORDS * WORD_BYTES;
   localparam int unsigned IDLE_FRAME_CYCLES = 467;
   localparam longint PASS_CYCLES = 1024;
+  localparam longint SERVICE_BOUND_CYCLES = 69;  // latest slot start after its row's capture
   localparam int unsigned FAS_CHECK_FAILS = 5;
   localparam int unsigned MFAS_CHECK_FAILS = 5;
   localparam longint EDGE_GUARD_CYCLES = 64;
@@ -237,6 +238,12 @@ package bdo_model_pkg;
 
     // one second and FEC
     bit second_pending;
+    bit latch_open;  // a latching frame whose PM slot has not run
+    longint latch_pm_row_cycle;  // row capture of that PM slot
+    longint last_pass_cycle;
+    longint last_tail_cycle;  // run-out that abandoned an open latch
+    longint pass_cycles[$];  // every latching pass, at its timer run-out
+    int latch_timing_unknown;  // run-outs too close to a closing PM slot to order
     logic [31:0] fec_corrected;
     logic [31:0] fec_uncorrectable;
     longint last_group_cycle;
@@ -287,6 +294,12 @@ package bdo_model_pkg;
       last_ais_change = -1000;
       ais_previous = 0;
       second_pending = 0;
+      latch_open = 0;
+      latch_pm_row_cycle = -1;
+      last_pass_cycle = -1;
+      last_tail_cycle = -1;
+      pass_cycles.delete();
+      latch_timing_unknown = 0;
       fec_corrected = '0;
       fec_uncorrectable = '0;
       for (int t = 0; t < MAX_TRAILS; t++) begin
@@ -334,6 +347,7 @@ package bdo_model_pkg;
         default: old_value = lom;
       endcase
       if (old_value == value) return;
+      if (sig == SIG_OOF && value) latch_open = 0;
       case (sig)
         SIG_OOF: oof = value;
         SIG_LOF: lof = value;
@@ -364,14 +378,27 @@ package bdo_model_pkg;
       if (signal_fail_condition()) signal_fail = 1;
       if (now - last_group_cycle >= PASS_CYCLES) begin
         last_group_cycle = now;
-        run_pass();
+        timer_run_out();
       end
     endfunction
 
-    // A pass without a frame latches only when the strobe is pending.
-    function void run_pass();
+    // The 1,024-cycle timer abandons an open latch to its tail, and otherwise
+    // starts a pass only for a pending strobe. A latching frame's latch stays
+    // open until its PM slot has written, which the model does not time, so a
+    // run-out close after that row's capture is counted as unknown.
+    function void timer_run_out();
+      if (latch_pm_row_cycle >= 0 && second_pending &&
+          now - latch_pm_row_cycle <= SERVICE_BOUND_CYCLES + longint'(TRAIL_SLOT_CYCLES))
+        latch_timing_unknown++;
+      if (latch_open) begin
+        latch_open = 0;
+        last_tail_cycle = now;
+        return;
+      end
       if (second_pending) begin
         second_pending = 0;
+        last_pass_cycle = now;
+        pass_cycles.push_back(now);
         latch_fec(1);
       end
     endfunction
@@ -563,10 +590,14 @@ package bdo_model_pkg;
       current.bip_valid = bip_history_valid[1];
       current_open = 1;
       frames.push_back(current);
+      // The next frame abandons a latch that is still open
+      latch_open = 0;
+      latch_pm_row_cycle = -1;
       if (!oof) begin
         current.latch = second_pending;
         if (second_pending) begin
           second_pending = 0;
+          latch_open = 1;
           latch_fec(0);
         end
         last_group_cycle = now;
@@ -581,8 +612,14 @@ package bdo_model_pkg;
       frame_signal_fail_known = now - last_ais_change >= EDGE_GUARD_CYCLES;
     endfunction
 
+    // PM's group closes the latch of a latching frame
     function void row_boundary(input lanes_t aligned);
-      row_started(fword / ROW_WORDS, aligned);
+      int row = fword / ROW_WORDS;
+      if (row == trail_row(TRAIL_PM) && latch_open && !oof) begin
+        latch_open = 0;
+        latch_pm_row_cycle = now;
+      end
+      row_started(row, aligned);
     endfunction
 
     // Received BIP bytes and near-end counts per trail

@@ -290,7 +290,8 @@ class bdo_trail_model extends bdo_rx_model;
   virtual function void row_started(input int row, input lanes_t aligned);
     super.row_started(row, aligned);
     if (!current_open) return;
-    // A pass that latched since the last row closes the period before this row's slots
+    // A pass that latched since the last row closes the period before this
+    // row's slots, so the frame's counts are split at the pass
     sync_latches();
     if (row == 0) begin
       frame_number++;
@@ -304,13 +305,7 @@ class bdo_trail_model extends bdo_rx_model;
       frame_log.push_back(frame_now);
       if (frame_log.size() > 4096) void'(frame_log.pop_front());
     end
-    for (int t = 0; t < num_trails(cfg); t++)
-      if (trail_row(t) == row && row_serves(t)) trail_slot(t, aligned);
-  endfunction
-
-  // A trail that a pass has already started in this frame is left out of its row
-  virtual function bit row_serves(input int t);
-    return 1'b1;
+    for (int t = 0; t < num_trails(cfg); t++) if (trail_row(t) == row) trail_slot(t, aligned);
   endfunction
 
   function void trail_slot(input int t, input lanes_t aligned);
