@@ -24,7 +24,7 @@ class review_latch_timer extends review_realign_latch;
 
   virtual task body();
     int     latches;
-    int     abandoned;
+    int     after_tail;
     longint number;
     longint limit;
     for (int t = 0; t < MAX_TRAILS; t++)
@@ -34,12 +34,7 @@ class review_latch_timer extends review_realign_latch;
     env.far_end.random_bei = 1;
     configure_all();
     start_checks();
-    fork
-      forever begin
-        env.wait_cycles(1);
-        watch_slot();
-      end
-    join_none
+    start_slot_rules();
     wait_in_frame(6);
     env.wait_frames(3);
     latches = model.latches.size();
@@ -48,8 +43,8 @@ class review_latch_timer extends review_realign_latch;
 
     for (int round = 0; round < 3; round++) begin
       // The strobe latches the next frame, whose row-1 word 0 starts the crawl
-      latches   = model.latches.size();
-      abandoned = review_model.rows_abandoned;
+      latches    = model.latches.size();
+      after_tail = review_model.rows_after_tail;
       env.strobes_requested++;
       number = model.frame_number;
       limit  = env.cycle + 3 * FRAME_CYCLES;
@@ -60,18 +55,17 @@ class review_latch_timer extends review_realign_latch;
       crawl(PASS_CYCLES + 200 + 100 * round);
       compare_latch(latches, $sformatf("latching frame %0d held past the timer", round));
       env.wait_frames(2);
-      expect_model(review_model.rows_abandoned == abandoned + 3,
-                   "rows 2 to 4 of the latching frame arrived after the timer");
+      expect_model(review_model.rows_after_tail == after_tail + 3,
+                   "rows 2 to 4 of the latching frame arrived after its tail");
       expect_model(!env.model.oof, "the receiver stayed in frame");
     end
 
-    // The trails of the held frames are not counted again from their late rows
+    // The late rows of the held frames are served and counted in the next interval
     env.wait_frames(2);
     latches = model.latches.size();
     env.strobes_requested++;
     compare_latch(latches, "after the held frames");
-    close_group();
-    $display("slot groups %0d, latching %0d", groups, latching_groups);
+    finish_slot_rules();
     finish_checks(0);
   endtask
 endclass

@@ -59,12 +59,7 @@ class review_pass_collision extends review_realign_latch;
     env.far_end.random_bei = 1;
     configure_all();
     start_checks();
-    fork
-      forever begin
-        env.wait_cycles(1);
-        watch_slot();
-      end
-    join_none
+    start_slot_rules();
     wait_in_frame(6);
     env.wait_frames(3);
     latches = model.latches.size();
@@ -81,11 +76,7 @@ class review_pass_collision extends review_realign_latch;
     latches = model.latches.size();
     env.strobes_requested++;
     compare_latch(latches, "after the stops");
-    expect_model(
-        latched_pulses == latching_groups, $sformatf(
-        "%0d counters_latched pulses for %0d latching groups", latched_pulses, latching_groups));
-    close_group();
-    $display("slot groups %0d, latching %0d", groups, latching_groups);
+    finish_slot_rules();
     finish_checks(0);
   endtask
 endclass

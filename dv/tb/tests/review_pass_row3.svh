@@ -10,7 +10,7 @@ class review_pass_row3 extends review_realign_latch;
   // whichever side of a latching pass their slots fall. The other trails get
   // BIP errors and random BEI. The _counts variant gives the row-3 trails
   // errors too, so that the latched counts show on which side of the pass
-  // each row-3 slot fell.
+  // each row-3 slot fell and that no row-3 trail lost the held frame.
   bit          row3_trail        [MAX_TRAILS];
   bit          row3_errors;
   tti_t        far_tti           [MAX_TRAILS];
@@ -23,10 +23,12 @@ class review_pass_row3 extends review_realign_latch;
   longint      group_start;
   int          tx_frame_word = -1;
   bit          tracing;
+  bit          pass_ran        [MAX_TRAILS];
   longint      bei_checked;
 
   // RESULTS
   int          overlaps;
+  int          served_after_pass;  // row-3 trails seen in the pass, then with overhead
   int          offsets_seen      [int];
   int          bank_checks;
 
@@ -52,8 +54,10 @@ class review_pass_row3 extends review_realign_latch;
         if (!vif.slot.overhead) begin
           if (pass_first < 0) pass_first = env.cycle;
           pass_last = env.cycle;
-        end else if (row3_trail[trail_of_slot(vif.slot.id)] && group_start < 0) begin
-          group_start = env.cycle;
+          if (tracing) pass_ran[trail_of_slot(vif.slot.id)] = 1;
+        end else if (row3_trail[trail_of_slot(vif.slot.id)]) begin
+          if (group_start < 0) group_start = env.cycle;
+          if (tracing && pass_ran[trail_of_slot(vif.slot.id)]) served_after_pass++;
         end
       end
       check_tx_bei();
@@ -116,6 +120,7 @@ class review_pass_row3 extends review_realign_latch;
     idle_since = env.cycle;
     if (strobe) env.strobes_requested++;
     tracing = 1;
+    foreach (pass_ran[t]) pass_ran[t] = 0;
     row3_cycle = -1;
     pass_first = -1;
     pass_last = -1;
@@ -185,6 +190,7 @@ class review_pass_row3 extends review_realign_latch;
     env.ctrl.persist.lom_frames = 12'd16;
     configure_all();
     start_checks();
+    start_slot_rules();
     fork
       monitor();
       drive_errors();
@@ -213,10 +219,14 @@ class review_pass_row3 extends review_realign_latch;
     compare_latch(latches, "after the holds");
     $display("A2: row-3 capture against the pass (cycles: times)");
     foreach (offsets_seen[o]) $display("  %0d: %0d", o, offsets_seen[o]);
-    $display("A2: %0d holds with the row-3 group inside the pass, %0d row-3 trail slots left to the pass, %0d bank checks, %0d BEI checked",
-             overlaps, review_model.trails_left_out, bank_checks, bei_checked);
+    $display("A2: %0d holds with the row-3 group inside the pass, %0d row-3 trails run by the pass before their row (model), %0d seen served with overhead after it, %0d bank checks, %0d BEI checked",
+             overlaps, review_model.trails_run_twice, served_after_pass, bank_checks, bei_checked);
     expect_model(overlaps > 0, "a row-3 group met the pass slots");
-    expect_model(review_model.trails_left_out > 0, "a pass started a row-3 trail before its row");
+    expect_model(review_model.trails_run_twice > 0, "a pass started a row-3 trail before its row");
+    if (served_after_pass != review_model.trails_run_twice)
+      env.fail($sformatf("%0d row-3 trail slots with overhead followed their pass slot, the model has %0d",
+                         served_after_pass, review_model.trails_run_twice));
+    finish_slot_rules();
     if (!row3_errors)
       expect_model(bei_checked > 0, "transmitted BEI of the row-3 levels was checked");
     finish_checks(0);

@@ -2,13 +2,6 @@
 class review_realign_latch extends trail_test_base;
   localparam longint LATCH_SETTLE_CYCLES = 300;
 
-  // SLOT SEQUENCE MONITOR
-  bit                    group_open;
-  bit                    group_latch;
-  bit                    trail_seen      [MAX_TRAILS];
-  int                    groups;
-  int                    latching_groups;
-  int                    latched_pulses;
   int                    near_compared;
   int                    far_compared;
 
@@ -20,57 +13,6 @@ class review_realign_latch extends trail_test_base;
     review_model.guard_cycles = longint'(TRAIL_LATE_CYCLES);
     model = review_model;
     env.model = review_model;
-  endfunction
-
-
-  // A latching group must have served every trail when the next one starts
-  function void close_group();
-    if (!group_open) return;
-    if (group_latch)
-      for (int t = 0; t < trails(); t++)
-      if (!trail_seen[t])
-        env.fail($sformatf("%s never latched in the latching group that SM started", trail_name(t)
-                 ));
-    group_open = 0;
-  endfunction
-
-  // Each trail is served at most once per group, and every trail slot of a
-  // latching group carries the latch flag
-  function void watch_slot();
-    int t;
-    latched_pulses += vif.counters_latched;
-    if (!vif.slot.start) return;
-    t = trail_of_slot(vif.slot.id);
-    if (t < 0) return;
-    if (t == 0) begin
-      close_group();
-      group_open  = 1;
-      group_latch = vif.slot.latch;
-      groups++;
-      if (group_latch) latching_groups++;
-      foreach (trail_seen[i]) trail_seen[i] = 0;
-    end else if (!group_open) begin
-      env.fail($sformatf("%s slot before any SM slot", trail_name(t)));
-    end
-    if (trail_seen[t])
-      env.fail($sformatf(
-               "%s served twice in one group (MFAS %0d, overhead %0d)",
-               trail_name(
-                   t
-               ),
-               vif.slot.mfas,
-               vif.slot.overhead
-               ));
-    trail_seen[t] = 1;
-    if (vif.slot.latch != group_latch)
-      env.fail($sformatf(
-               "%s slot latch %0d in a group whose SM slot had latch %0d",
-               trail_name(
-                   t
-               ),
-               vif.slot.latch,
-               group_latch
-               ));
   endfunction
 
   // Compares the model's latch number index once the design has written it.
@@ -137,12 +79,7 @@ class review_realign_latch extends trail_test_base;
     env.far_end.random_bei = 1;
     configure_all();
     start_checks();
-    fork
-      forever begin
-        env.wait_cycles(1);
-        watch_slot();
-      end
-    join_none
+    start_slot_rules();
     wait_in_frame(6);
     env.wait_frames(3);
 
@@ -203,10 +140,9 @@ class review_realign_latch extends trail_test_base;
     compare_latch(latches, "after the realignment");
     expect_model(latched_pulses == pulses + 2, $sformatf(
                  "counters_latched pulsed %0d times for two latches", latched_pulses - pulses));
-    close_group();
-    $display(
-        "slot groups %0d, latching %0d, counters compared %0d far-end %0d near-end, %0d rows abandoned",
-        groups, latching_groups, far_compared, near_compared, review_model.rows_abandoned);
+    $display("counters compared %0d far-end %0d near-end, %0d rows in OOF not served",
+             far_compared, near_compared, review_model.rows_in_oof);
+    finish_slot_rules();
     finish_checks(0);
   endtask
 endclass

@@ -4,6 +4,8 @@ localparam reg_addr_t REG_DEFECT_STATUS = 16'h0400;  // + 4t
 localparam int unsigned TRAIL_LATE_CYCLES = 160;
 localparam int unsigned TRAIL_SETTLE_CYCLES = 200;
 localparam longint TX_SETTLE_CYCLES = 700;
+localparam longint FRAME_LATCH_END_CYCLES = 1122;  // from the latching frame's row-1 capture
+localparam longint PASS_LATCH_END_CYCLES = 105;  // from the pass start
 
 typedef logic [7:0] tti_t[TTI_BYTES];
 
@@ -34,6 +36,29 @@ class trail_test_base extends bdo_test_base;
 
   // SLOT TIMES
   longint         last_trail_slot;
+
+  // SLOT RULES
+  bit             slot_rules;
+  bit             served[MAX_TRAILS];  // with overhead in this frame
+  bit             latch_open;
+  bit             latched[MAX_TRAILS];
+  bit             latched_plain[MAX_TRAILS];  // first latch without overhead
+  bit             latch_by_pass;
+  bit             pass_interrupted;  // a group slot ran inside the pass
+  longint         latch_start;
+  longint         latch_end_limit;
+  int             pass_slots;
+  longint         pm_latch_start = -1;
+  int unsigned    pm_latch_cycles;
+  longint         busy_until = -1;  // last cycle of the latest slot
+  longint         sm_delay = -1;  // least SM start after the model's row-1 word 0
+  int             model_passes_before;
+  int             latches_opened;
+  int             latches_closed;
+  int             latched_pulses;
+  int             second_latches;
+  int             passes_seen;
+  int             passes_timed;
 
   function new(input string name, input virtual bdo_tb_if vif, input bdo_cfg_t cfg);
     super.new(name, vif, cfg);
@@ -164,6 +189,147 @@ class trail_test_base extends bdo_test_base;
     while (int'(env.far_end.mfas) % TTI_BYTES != index) next_far_frame();
   endtask
 
+  // SLOT RULES
+  // Every trail slot against the slot order and latch rules: one slot with
+  // overhead per trail and frame, no row-1 group while a latch is open, a
+  // latch opened by SM only, every slot latching while a latch is open and
+  // none otherwise, a slot without overhead always latching, PM latching
+  // last, and a trail latching twice only with overhead after its pass or
+  // tail slot. A pass starts when the model's timer runs out, like a group
+  // at its capture, or after the running slot. Its slots run back to back
+  // unless a group comes between, and counters_latched follows PM's slot.
+  task start_slot_rules();
+    slot_rules = 1;
+    model_passes_before = env.model.pass_cycles.size();
+    foreach (served[t]) served[t] = 1'b0;
+  endtask
+
+  function void check_slot_rules(input longint now);
+    slot_t  slot = vif.slot;
+    int     t;
+    int unsigned cycles;
+    if (vif.counters_latched) begin
+      latched_pulses++;
+      if (pm_latch_start < 0 || now <= pm_latch_start ||
+          now > pm_latch_start + longint'(pm_latch_cycles))
+        env.fail($sformatf("counters_latched at cycle %0d, PM's latching slot started at %0d",
+                           now, pm_latch_start));
+      if (now > latch_end_limit)
+        env.fail($sformatf("latch opened at cycle %0d ended at %0d, after its bound at %0d",
+                           latch_start, now, latch_end_limit));
+      pm_latch_start = -1;
+    end
+    if (!slot.start) return;
+    t = trail_of_slot(slot.id);
+    cycles = (t < 0) ? SLOT_CYCLES : (slot.overhead ? TRAIL_SLOT_CYCLES : PASS_SLOT_CYCLES);
+    if (t < 0) begin
+      busy_until = now + longint'(cycles) - 1;
+      if (latch_by_pass) pass_interrupted = 1;
+      return;
+    end
+
+    // Frames
+    if (t == TRAIL_SM && slot.overhead) begin
+      if (latch_open) env.fail("a row-1 group started while a latch was open");
+      foreach (served[i]) served[i] = 1'b0;
+      if (now - model.frame_now.cycle < sm_delay || sm_delay < 0)
+        sm_delay = now - model.frame_now.cycle;
+    end
+    if (slot.overhead) begin
+      if (served[t])
+        env.fail($sformatf("%s served twice with overhead in one frame", trail_name(t)));
+      served[t] = 1'b1;
+      if (latch_by_pass) pass_interrupted = 1;
+    end else if (!slot.latch) begin
+      env.fail($sformatf("%s slot without overhead does not latch", trail_name(t)));
+    end
+
+    // Latches
+    if (slot.latch && !latch_open) begin
+      if (t != TRAIL_SM)
+        env.fail($sformatf("%s latches with no latch open, which only SM opens", trail_name(t)));
+      open_latch(now, slot.overhead);
+    end else if (!slot.latch && latch_open) begin
+      env.fail($sformatf("%s slot does not latch while a latch is open", trail_name(t)));
+    end
+    if (slot.latch) begin
+      if (latched[t] && !(latched_plain[t] && slot.overhead && t != TRAIL_PM))
+        env.fail($sformatf("%s latched twice in one latch (overhead %0d)", trail_name(t),
+                           slot.overhead));
+      if (latched[t]) second_latches++;
+      latched[t] = 1'b1;
+      latched_plain[t] = !slot.overhead;
+      if (latch_by_pass && !slot.overhead && !pass_interrupted) begin
+        if (now != latch_start + longint'(pass_slots) * PASS_SLOT_CYCLES)
+          env.fail($sformatf("pass slot of %s at cycle %0d, the pass started at %0d", trail_name(t),
+                             now, latch_start));
+        pass_slots++;
+      end
+      if (t == TRAIL_PM) begin
+        for (int i = 0; i < trails(); i++)
+          if (!latched[i])
+            env.fail($sformatf("PM closed a latch before %s latched", trail_name(i)));
+        latch_open = 0;
+        latch_by_pass = 0;
+        latches_closed++;
+        pm_latch_start = now;
+        pm_latch_cycles = cycles;
+      end
+    end
+    busy_until = now + longint'(cycles) - 1;
+  endfunction
+
+  // A latch opened by a slot without overhead is a pass. It must match a
+  // pass of the model, and start where the model's timer ran out, or after
+  // the slot running then, within one cycle. A latch ends within its bound
+  // from the pass start, or from the latching frame's row-1 capture, which
+  // is taken as the cycle before the SM slot of an unobstructed group.
+  function void open_latch(input longint now, input bit overhead);
+    latch_open = 1;
+    latch_start = now;
+    latch_end_limit = overhead ?
+        model.frame_now.cycle + sm_delay - 1 + FRAME_LATCH_END_CYCLES :
+        now + PASS_LATCH_END_CYCLES;
+    latches_opened++;
+    foreach (latched[i]) begin
+      latched[i] = 1'b0;
+      latched_plain[i] = 1'b0;
+    end
+    latch_by_pass = !overhead;
+    pass_interrupted = 0;
+    pass_slots = 0;
+    if (!overhead) begin
+      longint run_out = -1;
+      longint due;
+      passes_seen++;
+      foreach (env.model.pass_cycles[i])
+        if (env.model.pass_cycles[i] <= now) run_out = env.model.pass_cycles[i];
+      if (run_out < 0 || now - run_out > 2 * SERVICE_BOUND_CYCLES)
+        env.fail($sformatf("a pass started at cycle %0d with no pending strobe in the model", now));
+      if (sm_delay < 0) return;
+      due = run_out + sm_delay;
+      if (busy_until >= due) due = busy_until + 1;
+      if (now < due - 1 || now > due + 1)
+        env.fail($sformatf("pass started at cycle %0d, the timer ran out at %0d and it was due at %0d",
+                           now, run_out, due));
+      passes_timed++;
+    end
+  endfunction
+
+  task finish_slot_rules();
+    int model_passes = env.model.pass_cycles.size() - model_passes_before;
+    $display("slot rules: %0d latches opened, %0d closed, %0d counters_latched, %0d second latches, %0d passes (%0d timed, model %0d), SM %0d cycles after row 1",
+             latches_opened, latches_closed, latched_pulses, second_latches, passes_seen,
+             passes_timed, model_passes, sm_delay);
+    if (latched_pulses != latches_closed)
+      env.fail($sformatf("%0d counters_latched pulses for %0d closed latches", latched_pulses,
+                         latches_closed));
+    if (passes_seen != model_passes)
+      env.fail($sformatf("the design ran %0d passes, the model %0d", passes_seen, model_passes));
+    expect_model(env.model.latch_timing_unknown == 0,
+                 "no run-out fell where a latching frame's PM slot might still be running");
+  endtask
+
   // CHECKS
   task start_checks();
     resync_checks();
@@ -193,6 +359,7 @@ class trail_test_base extends bdo_test_base;
     longint now = env.cycle;
 
     if (vif.slot.start && trail_of_slot(vif.slot.id) >= 0) last_trail_slot = now;
+    if (slot_rules) check_slot_rules(now);
 
     if (env.model.lof != model_lof || env.model.lom != model_lom) begin
       last_align_change = now;
