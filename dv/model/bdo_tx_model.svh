@@ -50,7 +50,10 @@ class tx_frame_record;
   bit                  dirty;  // configuration changed while the frame was in flight
   logic          [7:0] client                                                        [FRAME_BYTES];
   bit                  missing                                                       [FRAME_WORDS];
+  bit                  dropped                                                       [FRAME_WORDS];  // at a latency change
+  int                  drops;
   longint              row_cycle                                                     [ROWS];  // request of each row's word 0
+  int unsigned         row_latency                                                   [ROWS];  // client latency of that request
 endclass
 
 // Shared RAM byte as seen by the transmit refills, with its recent values

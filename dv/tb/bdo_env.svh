@@ -23,6 +23,7 @@ class bdo_env;
   bit               tx_slots_allowed          = 1;
   longint           tx_slot_delay             = 0;  // cycles after reset before the first slot
   longint           client_latency            = CLIENT_LATENCY_TB;
+  bit               drive_latency_probe       = 1;  // clear where the transmit mapper drives it
   bdo_ctrl_t        ctrl;
   logic       [2:0] tim_mask                  [MAX_TRAILS];  // {operator, DAPI, SAPI}
   logic       [2:0] tim_mask_written          [MAX_TRAILS];
@@ -109,14 +110,15 @@ class bdo_env;
   task apply_ctrl();
     for (int t = 0; t < MAX_TRAILS; t++) model.trail_mode[t] = ctrl.trail[t].mode;
 
-    // The client latency may change only while no slot is in flight
+    // The slots pause around a latency change, so that the new value is
+    // taken at the write with no word in flight and none is dropped
     if (tx_slots_enable && client_latency != ctrl.tx.client_latency) begin
       tx_slots_enable = 0;
       wait_cycles(64);
     end
     program_registers();
     client_latency = ctrl.tx.client_latency;
-    vif.client_latency = 4'(client_latency);
+    if (drive_latency_probe) vif.client_latency = 4'(client_latency);
     wait_cycles(2);
     tx_slots_enable = 1;
   endtask
@@ -169,7 +171,7 @@ class bdo_env;
     foreach (tim_mask_written[t]) tim_mask_written[t] = 3'b000;
     tx_slots_enable = slots_from_reset;
     client_latency = CLIENT_LATENCY_RESET;
-    vif.client_latency = 4'(client_latency);
+    if (drive_latency_probe) vif.client_latency = 4'(client_latency);
     first_request_pending = 1;
   endfunction
 

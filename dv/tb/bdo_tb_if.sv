@@ -32,8 +32,10 @@ interface bdo_tb_if
   trail_reg_req_t                    trail_reg_req;
   trail_reg_rsp_t                    trail_reg_rsp;
 
-  // Client latency the testbench answers with, for the line_tx latency check
+  // Client latency of a slot in this cycle, and the words that latency
+  // changes have dropped, for the line_tx latency check
   logic           [             3:0] client_latency;
+  int unsigned                       tx_dropped;
 
   // FEC accumulator deposit, see tb_top
   logic                              fec_deposit;

@@ -94,13 +94,10 @@ module tb_top;
 
   // LATENCY HISTORY
   // The first client word fixes the receive latency, and every later word must
-  // keep it. The same is done for line_tx against line_tx_slot.
+  // keep it.
   logic [HISTORY-1:0] rx_valid_history;
-  logic [HISTORY-1:0] slot_history;
   logic [HISTORY-1:0] accept_history;
   int                 rx_latency;
-  int                 tx_latency;  // L + D, measured again when L changes
-  logic [        3:0] client_latency_seen;
   logic [        1:0] release_count;
   logic               core_out_of_reset;
 
@@ -113,32 +110,73 @@ module tb_top;
 
   always_ff @(posedge tb_if.clk) begin
     rx_valid_history <= {rx_valid_history[HISTORY-2:0], tb_if.line_rx.valid && core_out_of_reset};
-    slot_history <= {slot_history[HISTORY-2:0], tb_if.line_tx_slot && core_out_of_reset};
     accept_history <= {accept_history[HISTORY-2:0], core_out_of_reset};
-    if (!tb_if.rst_n) begin
-      rx_valid_history <= '0;
-      slot_history <= '0;
-    end
-    // Slots from before a latency change are forgotten, the one of this edge is kept
-    if (tb_if.client_latency != client_latency_seen)
-      slot_history <= {{(HISTORY - 1) {1'b0}}, tb_if.line_tx_slot && core_out_of_reset};
-    client_latency_seen <= tb_if.client_latency;
+    if (!tb_if.rst_n) rx_valid_history <= '0;
   end
 
-  initial begin
-    rx_latency = 0;
-    tx_latency = 0;
-  end
+  initial rx_latency = 0;
 
   always @(posedge tb_if.clk) begin
     if (tb_if.rst_n && rx_latency == 0 && tb_if.client_rx.valid)
       for (int i = 1; i < HISTORY; i++) if (rx_valid_history[i-1]) rx_latency = i;
-    if (tb_if.client_latency != client_latency_seen) tx_latency = 0;
-    if (tb_if.rst_n && tx_latency == 0 && tb_if.line_tx.valid) begin
-      for (int i = 1; i < HISTORY; i++) if (slot_history[i-1]) tx_latency = i;
-      $display("TX LATENCY: %0d cycles from slot to line_tx with L = %0d", tx_latency,
-               tb_if.client_latency);
+  end
+
+  // TRANSMIT LATENCY
+  // Each slot's line_tx word is due L + D cycles later, with the L that the
+  // testbench answers the slot's request with (tb_if.client_latency in the
+  // slot's cycle). The first word after reset gives D, and every later word
+  // must keep it. Words that a latency change drops are the newest ones in
+  // flight, so the testbench count of them (tb_if.tx_dropped) takes them off
+  // the end of the queue.
+  typedef struct {
+    longint cycle;
+    int     latency;
+  } tx_slot_t;
+
+  tx_slot_t    tx_slots       [$];
+  longint      tb_cycle;
+  int          tx_depth;
+  int unsigned tx_drops_seen;
+
+  initial begin
+    tb_cycle = 0;
+    tx_depth = -1;
+    tx_drops_seen = 0;
+    tb_if.tx_dropped = 0;
+  end
+
+  always @(posedge tb_if.clk) begin
+    if (!tb_if.rst_n || !core_out_of_reset) begin
+      tx_slots.delete();
+      tx_drops_seen = tb_if.tx_dropped;
+    end else begin
+      while (tx_drops_seen != tb_if.tx_dropped) begin
+        if (tx_slots.size() == 0) $fatal(1, "a dropped transmit word was never in flight");
+        void'(tx_slots.pop_back());
+        tx_drops_seen++;
+      end
+      if (tb_if.line_tx_slot)
+        tx_slots.push_back('{cycle: tb_cycle, latency: int'(tb_if.client_latency)});
+      if (tb_if.line_tx.valid) begin
+        tx_slot_t slot;
+        int       delay;
+        if (tx_slots.size() == 0) $fatal(1, "line_tx valid with no slot in flight");
+        slot  = tx_slots.pop_front();
+        delay = int'(tb_cycle - slot.cycle) - slot.latency;
+        if (tx_depth < 0) begin
+          tx_depth = delay;
+          $display("TX LATENCY: %0d cycles from slot to line_tx with L = %0d", delay + slot.latency,
+                   slot.latency);
+        end else if (delay != tx_depth) begin
+          $fatal(1, "line_tx %0d cycles after its slot, expected L + D = %0d + %0d",
+                 delay + slot.latency, slot.latency, tx_depth);
+        end
+      end
+      if (tx_depth >= 0 && tx_slots.size() > 0 &&
+          tb_cycle > tx_slots[0].cycle + longint'(tx_slots[0].latency + tx_depth))
+        $fatal(1, "the slot of cycle %0d gave no line_tx word", tx_slots[0].cycle);
     end
+    tb_cycle++;
   end
 
   // ASSERTIONS
@@ -148,12 +186,6 @@ module tb_top;
                    rx_latency > 0 && accept_history[rx_latency] |->
                    tb_if.client_rx.valid == rx_valid_history[rx_latency-1])
   else $fatal(1, "client_rx.valid does not follow line_rx.valid by %0d cycles", rx_latency);
-
-  // line_tx follows each slot after one fixed latency
-  assert property (@(posedge tb_if.clk) disable iff (!tb_if.rst_n)
-                   tx_latency > 0 && accept_history[tx_latency] |->
-                   tb_if.line_tx.valid == slot_history[tx_latency-1])
-  else $fatal(1, "line_tx.valid does not follow line_tx_slot by %0d cycles", tx_latency);
 
   // Client markers stay inside the frame
   assert property (@(posedge tb_if.clk) disable iff (!tb_if.rst_n)

@@ -63,6 +63,7 @@ class tx_apb_map extends tx_test_base;
     add("ACTION_STATUS", 16'h0304, TX_REG_RO, 1, 0, 0);
     add("PT_STATUS", 16'h0308, TX_REG_RO, 1, 1, 32'h7);
     add("FTFL_STATUS", 16'h030C, TX_REG_RO, c.ftfl, 1, 0);
+    add("TX_STATUS", 16'h0310, TX_REG_RO, 1, 1, 0);
     for (int l = 0; l < 8; l++)
     add($sformatf("APS_STATUS%0d", l), 16'h0320 + 4 * l, TX_REG_RO, c.aps, 1, 0);
     for (int ch = 0; ch < 3; ch++)
@@ -78,7 +79,7 @@ class tx_apb_map extends tx_test_base;
     add("ALIGN_MASK", 16'h0580, TX_REG_RW, 1, 1, 0, 32'hF);
     add("ACTION_MASK", 16'h0584, TX_REG_RW, 1, 1, 0, 32'h3 | tcm_bits);
     add("CHAN_MASK", 16'h0588, TX_REG_RW, 1, 1, 0, chan_bits);
-    add("EVENT_MASK", 16'h058C, TX_REG_RW, 1, 1, 0, 32'h7);
+    add("EVENT_MASK", 16'h058C, TX_REG_RW, 1, 1, 0, 32'hF);
     // Defect bits of another level may or may not be stored, so only the
     // level's own bits are compared
     for (int t = 0; t < MAX_TRAILS; t++) begin
@@ -227,7 +228,7 @@ class tx_apb_map extends tx_test_base;
           16'h0120,
           16'h0220,
           16'h0260,
-          16'h0310,
+          16'h0314,
           16'h0318,
           16'h0360,
           16'h0420,

@@ -31,6 +31,7 @@ class tx_test_base extends bdo_test_base;
     tx_model = new(cfg);
     mapper = new(vif, env, tx_model);
     env.tx_slots_allowed = 0;
+    env.drive_latency_probe = 0;
     watchdog_cycles = 600000;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
   endfunction
@@ -40,6 +41,7 @@ class tx_test_base extends bdo_test_base;
 
   virtual task body();
     tx_model.load_ctrl(env.ctrl);
+    mapper.start_latency(env.ctrl.tx.client_latency);
     fork
       mapper.run();
     join_none
@@ -85,9 +87,9 @@ class tx_test_base extends bdo_test_base;
               env.ctrl.tx.maint,
               env.ctrl.tx.client_latency
               });
-    // The latency probe of the testbench top follows the register
+    // The mapper takes the new latency for its answers and for the latency
+    // probe of the testbench top
     env.client_latency = env.ctrl.tx.client_latency;
-    vif.client_latency = env.ctrl.tx.client_latency;
     env.wait_cycles(2);
   endtask
 
@@ -168,7 +170,8 @@ class tx_test_base extends bdo_test_base;
     env.model.lom_frames = env.ctrl.persist.lom_frames;
     configure();
 
-    // The latency may change only while the slots are idle, so they start here
+    // The slots start after the configuration, so no word is in flight at the
+    // latency write and none is dropped from the looped line
     while (env.far_end.stream.size() > lead_bytes) env.wait_cycles(1);
     mapper.slot_mode = TX_SLOTS_FOLLOW_RX;
   endtask

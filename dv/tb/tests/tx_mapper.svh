@@ -5,10 +5,16 @@ typedef enum int {
   TX_SLOTS_RANDOM,
   TX_SLOTS_CLUSTERED,
   TX_SLOTS_BACK_TO_BACK,
+  TX_SLOTS_EVERY_CYCLE,
   TX_SLOTS_FOLLOW_RX
 } tx_slot_mode_e;
 
 typedef logic [MAX_TRAILS-1:0][7:0] tx_trail_bytes_t;
+
+typedef struct {
+  int frame;
+  int word;
+} tx_position_t;
 
 class tx_mapper;
   virtual bdo_tb_if vif;
@@ -42,6 +48,31 @@ class tx_mapper;
   tx_frame_record client_frame;
   longint client_words_compared;
 
+  // CLIENT LATENCY
+  // A written latency is taken in the first cycle from the write's PREADY
+  // in which no earlier word awaits its response, or a slot requests word 0
+  // of row 1. A lower value drops the words requested before the take whose
+  // responses would be due from the take cycle plus the new latency on.
+  int unsigned latency_in_use;
+  int latency_next = -1;  // written and not yet taken
+  longint write_cycle = -1;  // PREADY of the last TX_CTRL write
+  longint take_cycle = -1;
+  int unsigned latency_before;  // in use before the last take
+  int last_drops;  // words dropped at the last take
+  longint drop_event_cycle = -1;  // first response due under the new value
+  int takes;
+  int takes_at_sof;
+  int words_dropped;
+  bit answer_dropped;  // the client answers dropped words anyway
+  longint stray_due[$];
+  word_t stray_data[$];
+  int stray_sent;
+  int stray_skipped;
+  longint irq_rise = -1;
+  longint irq_fall = -1;
+  longint write_ready = -1;  // PREADY of the last APB write
+  bit irq_last;
+
   // REQUEST SIDE
   bit in_reset;
   int fword;
@@ -53,6 +84,7 @@ class tx_mapper;
   bit due_drop[$];
   longint slot_cycle[$];
   int slot_latency[$];
+  tx_position_t slot_position[$];
   longint slots_seen;
   longint first_request_cycle = -1;
 
@@ -60,6 +92,8 @@ class tx_mapper;
   int depth = -1;
   int line_frame = -1;
   int line_words;
+  bit line_open;
+  bit line_sent[FRAME_WORDS];
   logic [7:0] line_bytes[FRAME_BYTES];
   logic [7:0] observed[FRAME_BYTES];
   logic [7:0] line_bip[int];
@@ -102,8 +136,15 @@ class tx_mapper;
     due_drop.delete();
     slot_cycle.delete();
     slot_latency.delete();
+    slot_position.delete();
+    stray_due.delete();
+    stray_data.delete();
+    latency_in_use = CLIENT_LATENCY_RESET;
+    latency_next = -1;
+    vif.client_latency = 4'(latency_in_use);
     line_frame = -1;
     line_words = 0;
+    line_open = 0;
     line_bip.delete();
     dirty_to = -1;
     client_frame = null;
@@ -113,6 +154,13 @@ class tx_mapper;
       gcc_taken[c] = 0;
     end
     model.reset(env.cycle);
+  endfunction
+
+  // Latency in use when the mapper starts, written while no slot ran
+  function void start_latency(input int unsigned value);
+    latency_in_use = value;
+    latency_next = -1;
+    vif.client_latency = 4'(value);
   endfunction
 
   // Frames in flight while the configuration changes are not compared
@@ -166,6 +214,7 @@ class tx_mapper;
             gap_left--;
           end
         end
+        TX_SLOTS_EVERY_CYCLE: slot = 1;
         TX_SLOTS_FOLLOW_RX: slot = vif.line_rx.valid;
         default: slot = 0;
       endcase
@@ -192,6 +241,7 @@ class tx_mapper;
     in_reset = 0;
 
     request  = vif.client_tx_req;
+    watch_latency(now);
     if (request.valid !== vif.line_tx_slot)
       fail($sformatf(
            "client_tx_req.valid %0d in a cycle with line_tx_slot %0d",
@@ -200,10 +250,13 @@ class tx_mapper;
            ));
     if (vif.line_tx_slot) begin
       slot_cycle.push_back(now);
-      slot_latency.push_back(model.cfg.client_latency);
+      slot_latency.push_back(latency_in_use);
       slots_seen++;
       take_request(now, request);
     end
+    if (vif.irq && !irq_last) irq_rise = now;
+    if (!vif.irq && irq_last) irq_fall = now;
+    irq_last = vif.irq;
 
     for (int c = 0; c < 3; c++)
     if (vif.gcc_tx[c].valid && vif.gcc_tx_ready[c]) begin
@@ -254,10 +307,15 @@ class tx_mapper;
       data = '1;
     end
     frames[request_frame].missing[fword] = drop;
-    if (word == 0) frames[request_frame].row_cycle[row] = now;
+    frames[request_frame].dropped[fword] = 0;
+    if (word == 0) begin
+      frames[request_frame].row_cycle[row] = now;
+      frames[request_frame].row_latency[row] = latency_in_use;
+    end
+    slot_position.push_back('{frame: request_frame, word: fword});
     for (int b = 0; b < WORD_BYTES; b++)
     frames[request_frame].client[fword*WORD_BYTES+b] = lane_of(data, b);
-    due_cycle.push_back(now + longint'(model.cfg.client_latency));
+    due_cycle.push_back(now + longint'(latency_in_use));
     due_data.push_back(data);
     due_drop.push_back(drop);
     fword++;
@@ -267,14 +325,75 @@ class tx_mapper;
     end
   endfunction
 
+  // LATENCY TAKE POINT
+  function void watch_latency(input longint now);
+    apb_req_t request = vif.apb_req;
+    if (request.psel && request.penable && request.pwrite && vif.apb_rsp.pready) write_ready = now;
+    if (request.psel && request.penable && request.pwrite && vif.apb_rsp.pready &&
+        !vif.apb_rsp.pslverr && (request.paddr & ~APB_ADDR_W'(3)) == REG_TX_CTRL &&
+        request.pstrb[0]) begin
+      latency_next = int'(request.pwdata[3:0]);
+      write_cycle  = now;
+    end
+    if (latency_next < 0) return;
+    if (due_cycle.size() == 0) take_latency(now, 0);
+    else if (vif.line_tx_slot && fword == 0) take_latency(now, 1);
+  endfunction
+
+  function void take_latency(input longint now, input bit at_sof);
+    int unsigned value = latency_next;
+    longint first_due = now + longint'(value);
+    latency_next = -1;
+    if (value == latency_in_use) return;
+    latency_before = latency_in_use;
+    take_cycle = now;
+    last_drops = 0;
+    takes++;
+    takes_at_sof += at_sof;
+    while (due_cycle.size() > 0 && due_cycle[$] >= first_due) begin
+      tx_position_t position = slot_position.pop_back();
+      frames[position.frame].dropped[position.word] = 1;
+      frames[position.frame].drops++;
+      if (answer_dropped) begin
+        stray_due.push_front(due_cycle[$]);
+        stray_data.push_front(due_data[$]);
+      end
+      void'(due_cycle.pop_back());
+      void'(due_data.pop_back());
+      void'(due_drop.pop_back());
+      void'(slot_cycle.pop_back());
+      void'(slot_latency.pop_back());
+      last_drops++;
+    end
+    words_dropped += last_drops;
+    if (env.verbose)
+      $display("cycle %0d: latency %0d taken %0s, written at %0d, was %0d, %0d words dropped",
+               now, value, at_sof ? "at word 0 of row 1" : "with no word awaiting its response",
+               write_cycle, latency_in_use, last_drops);
+    drop_event_cycle = (last_drops > 0) ? first_due : -1;
+    vif.tx_dropped += last_drops;
+    latency_in_use = value;
+    vif.client_latency = 4'(value);
+  endfunction
+
   function void respond(input longint now);
     client_tx_rsp_t response = '0;
     if (due_cycle.size() > 0 && due_cycle[0] < now) fail("mapper response queue out of order");
+    while (stray_due.size() > 0 && stray_due[0] < now) begin
+      void'(stray_due.pop_front());
+      void'(stray_data.pop_front());
+    end
     if (due_cycle.size() > 0 && due_cycle[0] == now) begin
       void'(due_cycle.pop_front());
       response.data  = due_data.pop_front();
       response.valid = !due_drop.pop_front();
       if (!response.valid) dropped++;
+      if (stray_due.size() > 0 && stray_due[0] == now) stray_skipped++;
+    end else if (stray_due.size() > 0 && stray_due[0] == now) begin
+      void'(stray_due.pop_front());
+      response.data  = stray_data.pop_front();
+      response.valid = 1'b1;
+      stray_sent++;
     end else if (unexpected_requests > 0 && $urandom_range(15) == 0) begin
       unexpected_requests--;
       unexpected_sent++;
@@ -288,12 +407,14 @@ class tx_mapper;
   function void monitor_line(input longint now);
     line_tx_t out = vif.line_tx;
     if (out.valid) begin
-      longint slot;
-      int     latency;
-      int     client_latency;
+      longint       slot;
+      int           latency;
+      int           client_latency;
+      tx_position_t position;
       if (slot_cycle.size() == 0) fail("line_tx word with no slot behind it");
       slot = slot_cycle.pop_front();
       client_latency = slot_latency.pop_front();
+      position = slot_position.pop_front();
       latency = int'(now - slot);
       if (depth < 0) begin
         depth = latency - client_latency;
@@ -308,20 +429,27 @@ class tx_mapper;
       end
       line_words_seen++;
 
-      if (out.sof) begin
-        if (line_frame >= 0 && line_words != FRAME_WORDS)
-          fail($sformatf("line_tx sof after %0d words of frame %0d", line_words, line_frame));
-        line_frame++;
+      // Words dropped at a latency change shorten the frame before the take
+      if (out.sof !== (position.word == 0))
+        fail($sformatf("line_tx sof %0d on frame %0d word %0d", out.sof, position.frame,
+                       position.word));
+      if (position.word == 0) begin
+        if (line_open) finish_frame();
+        line_frame = position.frame;
         line_words = 0;
-      end else if (line_frame < 0 || line_words >= FRAME_WORDS) begin
-        fail($sformatf("line_tx word without sof at frame %0d word %0d", line_frame, line_words));
+        line_open  = 1;
+        foreach (line_sent[w]) line_sent[w] = 0;
+      end else if (!line_open || position.frame != line_frame) begin
+        fail($sformatf("line_tx word %0d of frame %0d while frame %0d is open", position.word,
+                       position.frame, line_frame));
       end
       for (int b = 0; b < WORD_BYTES; b++) begin
-        line_bytes[line_words*WORD_BYTES+b] = lane_of(out.data, b);
+        line_bytes[position.word*WORD_BYTES+b] = lane_of(out.data, b);
         if (loopback) env.far_end.stream.push_back(lane_of(out.data, b));
       end
+      line_sent[position.word] = 1;
       line_words++;
-      if (line_words == FRAME_WORDS) finish_frame();
+      if (position.word == FRAME_WORDS - 1) finish_frame();
     end
     if (slot_cycle.size() > 0) begin
       longint limit = (depth < 0) ? 80 : longint'(slot_latency[0] + depth);
@@ -332,6 +460,7 @@ class tx_mapper;
 
   function void finish_frame();
     int                    k = line_frame;
+    int                    expected_words;
     tx_frame_record        record;
     logic            [7:0] bip = 8'h00;
     longint                previous_start;
@@ -341,9 +470,17 @@ class tx_mapper;
     string                 report = "";
     int                    errors = 0;
 
+    line_open = 0;
+    if (!frames.exists(k)) fail($sformatf("line_tx frame %0d was never requested", k));
+    expected_words = FRAME_WORDS - frames[k].drops;
+    if (line_words != expected_words)
+      fail($sformatf("line_tx frame %0d has %0d words, %0d expected with %0d dropped", k,
+                     line_words, expected_words, frames[k].drops));
+
+    // A dropped word is not sent, so it does not enter the BIP-8
     for (int i = 0; i < FRAME_BYTES; i++) begin
       observed[i] = line_bytes[i] ^ model.keystream[i];
-      if (in_opu(i)) bip ^= observed[i];
+      if (in_opu(i) && line_sent[i/WORD_BYTES]) bip ^= observed[i];
     end
     line_bip[k] = bip;
     if (line_bip.exists(k - 8)) line_bip.delete(k - 8);
@@ -352,7 +489,6 @@ class tx_mapper;
     trail_third_frame.push_back(k);
     if (bwd != null && k >= bwd_from_frame && frames.exists(k)) check_backward(frames[k], third);
 
-    if (!frames.exists(k)) fail($sformatf("line_tx frame %0d was never requested", k));
     record = frames[k];
     if (observed[COL_MFAS-1] !== record.mfas)
       fail($sformatf(
@@ -392,7 +528,7 @@ class tx_mapper;
       return;
     end
     for (int i = 0; i < FRAME_BYTES; i++)
-    if (!model.byte_ok(i, observed[i])) begin
+    if (line_sent[i/WORD_BYTES] && !model.byte_ok(i, observed[i])) begin
       errors++;
       if (errors <= 8)
         report = {
@@ -431,7 +567,7 @@ class tx_mapper;
       string  allowed;
       if (!model.terminated(record.cfg, t) || (t == TRAIL_PM && record.cfg.maint != MAINT_NONE))
         continue;
-      first = record.row_cycle[trail_row(t)] + longint'(record.cfg.client_latency);
+      first = record.row_cycle[trail_row(t)] + longint'(record.row_latency[trail_row(t)]);
       bei = record.dirty ? -1 : int'(third[t][7:4]);
       bdi = record.dirty ? -1 : int'(third[t][3]);
       if (!bwd.take(t, first, first + TX_PIPELINE_DEPTH, bei, bdi, allowed))

@@ -6,6 +6,7 @@
 `include "tests/tx_base.svh"
 `include "tests/tx_overhead.svh"
 `include "tests/tx_latency.svh"
+`include "tests/tx_latency_change.svh"
 `include "tests/tx_loopback.svh"
 `include "tests/tx_r1_psi.svh"
 `include "tests/tx_bei.svh"
@@ -21,6 +22,7 @@ function automatic bdo_test_base create_tx_test(input string name, input virtual
                                                 input bdo_cfg_t cfg);
   tx_overhead overhead;
   tx_latency latency;
+  tx_latency_change latency_change;
   tx_loopback loopback;
   tx_r1_psi r1;
   tx_bei bei;
@@ -39,6 +41,10 @@ function automatic bdo_test_base create_tx_test(input string name, input virtual
     "tx_latency", "tx_latency_0", "tx_latency_4", "tx_latency_9", "tx_latency_15": begin
       latency = new(name, vif, cfg);
       return latency;
+    end
+    "tx_latency_change": begin
+      latency_change = new(name, vif, cfg);
+      return latency_change;
     end
     "tx_loopback": begin
       loopback = new(name, vif, cfg);
