@@ -125,6 +125,29 @@ module bdo_cover_top
     end
   end
   `BDO_COVER(c_slot_without_accept, slot.start && slot.overhead && !slot.accept)
+
+  // PASS SLOTS IN A FRAME
+  // A trail that a pass or tail ran is served with overhead in the same frame,
+  // latching again while PM has not closed the latch, and plainly after it
+  logic [SLOT_IDS-1:0] ran_plain_q;
+  logic [SLOT_IDS-1:0] latched_plain_q;
+  logic                served_again;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ran_plain_q <= '0;
+      latched_plain_q <= '0;
+    end else if (slot.start) begin
+      if (slot.id == SLOT_SM && slot.overhead) ran_plain_q <= '0;
+      else if (!slot.overhead) ran_plain_q[slot.id] <= 1'b1;
+      if (slot.id == SLOT_PM && slot.latch) latched_plain_q <= '0;
+      else if (!slot.overhead && slot.latch) latched_plain_q[slot.id] <= 1'b1;
+    end
+  end
+
+  assign served_again = slot.start && slot.overhead && ran_plain_q[slot.id];
+  `BDO_COVER(c_served_after_pass, served_again && !slot.latch)
+  `BDO_COVER(c_second_latch, served_again && slot.latch && latched_plain_q[slot.id])
   `BDO_COVER(c_counters_latched, events.counters_latched)
   `BDO_COVER(c_one_second, one_second)
 
@@ -151,6 +174,17 @@ module bdo_cover_top
   `BDO_COVER(c_fec_pass, line_tx_valid && ctrl.tx.fec_pass)
   `BDO_COVER(c_missing_rsp, events.tx.missing_rsp)
   `BDO_COVER(c_unexpected_rsp, events.tx.unexpected_rsp)
+
+  // CLIENT LATENCY WRITTEN IN TRAFFIC
+  logic [$bits(ctrl.tx.client_latency)-1:0] latency_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) latency_q <= '0;
+    else latency_q <= ctrl.tx.client_latency;
+  end
+
+  `BDO_COVER(c_latency_raised_in_traffic, line_tx_valid && ctrl.tx.client_latency > latency_q)
+  `BDO_COVER(c_latency_lowered_in_traffic, line_tx_valid && ctrl.tx.client_latency < latency_q)
 
   // INTERRUPT
   `BDO_COVER_EDGES(irq, irq)
@@ -198,7 +232,6 @@ module bdo_cover_oh_extract (
   // LATCH RECOVERY
   `BDO_COVER(c_tail, tail_launch)
   `BDO_COVER(c_pass_latch, pass_launch && pending_q)
-  `BDO_COVER(c_pass_plain, pass_launch && !pending_q)
   `BDO_COVER(c_strobe_while_latching, one_second && latch_open_q)
 
 endmodule
