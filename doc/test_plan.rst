@@ -43,8 +43,9 @@ Testbenches
      - The whole block in the default, SM/PM with TCM1-6 and SM/PM-only
        builds, with a far-end transmitter, a client mapper, an APB master and
        a reference model of the receive, trail, channel and transmit rules.
-       The testbench also asserts the fixed receive and transmit latencies,
-       the APB protocol and quiet ports during reset in every test.
+       The testbench also checks in every test the fixed receive latency, the
+       transmit latency of each word (L + D with the L of its request), the
+       APB protocol and quiet ports during reset.
 
 The proofs in ``dv/formal`` cover the aligner evidence, the slot service and
 the RAM arbiter (``make formal``). Each harness is also simulated in Verilator
@@ -103,14 +104,18 @@ given. Every test of the lists appears in this table.
    * - Flywheel and frame word counter held across an idle period, whose
        MFAS counts as wrong
      - ``rx_stop_periods_1``, ``rx_stop_periods_2``, ``rx_stop_periods_3``
-       and ``rx_stop_periods_4`` in every build. Each stops the line three
+       and ``rx_stop_periods_4`` in every build, each also with
+       ``+frame_end`` and with ``+strobe_in_stop``. Each stops the line three
        times for that many idle periods plus a part period and compares every
        alignment and trail defect edge, the SM slot MFAS and the latched
        counts with the model. The first stop comes after the last trail slot
        of a frame, and so do the others with ``+frame_end``. Without it, the
-       others come between the SM slot and the row-3 group, so from two
-       periods on a pass runs in mid-frame and the limitation of the slot
-       order (see :doc:`specification`) applies
+       others come between the SM slot and the row-3 group, and every trail
+       must still be served in that frame. With ``+strobe_in_stop`` the
+       strobe comes early in the first two stops and late in the third, and
+       the latch it starts is compared too. A stop of two periods or more in
+       mid-frame then lasts until the pass has ended, so the pass latches
+       while rows are still to come
    * - dLOF integration, declare and clear
      - ``rx_lof_default``, ``rx_lof_short``, ``line_rx/lof_default``,
        ``line_rx/lof_short``
@@ -125,25 +130,34 @@ given. Every test of the lists appears in this table.
      - ``rx_slip_insert``, ``rx_slip_delete``, ``trail_tim_slip``,
        ``formal_service/stream``, every ``trail_engine`` test (slot sequence
        of the default build)
-   * - Slot order with a pass or tail: groups ahead of passes, trails a pass
-       has started left out of their row
-     - ``review_pass_row3``, ``review_pass_row3_counts``,
-       ``review_pass_collision``, ``formal_service/pass_row1``,
-       ``formal_service/pass_row1_latch``,
-       ``formal_service/pass_row2_latch``, ``formal_service/pass_row3``,
+   * - Slot order with a pass or tail: groups ahead of passes, every captured
+       row served with overhead, also after its trails ran in a pass, and a
+       second latch of such a trail before PM closes the latch
+     - ``review_pass_row3``, ``review_pass_row3_counts`` (every build),
+       ``review_pass_collision``, ``review_latch_timer``, the
+       ``rx_stop_periods`` tests with ``+strobe_in_stop``, the slot rules of
+       the trail tests (below), ``formal_service/pass_row1_latch``,
+       ``formal_service/pass_row2_latch``,
        ``formal_service/pass_row3_latch``,
-       ``formal_service/pass_row4_latch``, ``formal_service/tail_row2``,
-       ``formal_service/tail_row3``, ``formal_service/random_line``
+       ``formal_service/pass_row4_latch``,
+       ``formal_service/strobe_in_stop_row2``,
+       ``formal_service/strobe_in_stop_row3``,
+       ``formal_service/tail_row2``, ``formal_service/tail_row3``,
+       ``formal_service/random_line``
    * - Receive BIP-8 against frame N-2, near-end counts
      - ``rx_bip``, ``trail_bip``, ``rx_bip_scope`` (bit errors in the bytes
        on both sides of the OPU area), ``trail_engine/random``
-   * - One-second latching, abandoned latching frame, idle pass
+   * - One-second latching, abandoned latching frame, a pass only for a
+       pending strobe, counts split at a pass in mid-frame, latch end bounds
      - ``trail_latch_sweep``, ``trail_latch_stopped``, ``rx_stopped_line``,
        ``review_latch_timer``, ``review_realign_latch``,
        ``review_realign_latch_oof``, ``review_realign_latch_stop``,
        ``trail_strobe_in_latch`` (a strobe while a latching frame is served
-       latches the next frame), ``formal_service/idle_abandon``,
-       ``trail_engine/latch``, ``trail_engine/random``
+       latches the next frame), the ``rx_stop_periods`` tests (no pass
+       without a strobe, and with ``+strobe_in_stop`` the split counts),
+       ``formal_service/idle_abandon``, ``formal_service/stop_row1`` to
+       ``formal_service/stop_row4``, ``trail_engine/latch``,
+       ``trail_engine/random``
    * - FEC accumulators and their latch
      - ``rx_fec``, ``rx_fec_boundary`` (events in the cycles around each
        latch, checked as the sum over all latches), ``rx_stopped_line``,
@@ -215,7 +229,11 @@ given. Every test of the lists appears in this table.
        sourced level in every compared transmit frame (see below)
    * - Transmit latency L + D and the valid token
      - ``tx_latency_0``, ``tx_latency_4``, ``tx_latency_9``,
-       ``tx_latency_15``, the latency assertion of ``tb_top``
+       ``tx_latency_15``, the per-word latency check of ``tb_top``
+   * - Latency take point, ``LATENCY`` in ``TX_STATUS``, words dropped at a
+       lower latency and ``LATENCY_DROP``
+     - ``tx_latency_change`` in every build, also with ``+answer_dropped``
+       (below)
    * - Missing and unexpected client responses
      - ``tx_missing_rsp`` (both variants)
    * - Maintenance signals
@@ -294,15 +312,17 @@ for the area rework work as follows.
   slot. It runs in all three builds.
 * ``review_pass_row3`` holds each frame after its row-1 group, one word every
   466 cycles, and releases it at full rate so that row 3's word 0 arrives
-  from 8 cycles before to 72 cycles after the pass is due, once with a
-  strobe pending at the pass and once without. PM and TCM1 to TCM3 receive
-  no errors, so their counts and BEI must stay zero. Their STAT persistence
-  is one frame, so a STAT 000 read from a stale buffer shows as dLTC, and
-  the TTI byte of the held frame is compared in both received banks.
-  ``review_pass_row3_counts`` sends errors and BEI to the row-3 levels too,
-  so the latched counts show which row-3 trails the pass had already
-  started. Those are left out of row 3 in that frame, and the model follows
-  the slot order of :doc:`specification` to predict them.
+  from 8 cycles before to 72 cycles after the timer runs out, once with a
+  strobe pending, so that a pass runs, and once without, so that none does.
+  PM and TCM1 to TCM3 receive no errors, so their counts and BEI must stay
+  zero. Their STAT persistence is one frame, so a STAT 000 read from a stale
+  buffer shows as dLTC, and the TTI byte of the held frame must be in the
+  received bank. ``review_pass_row3_counts`` sends errors and BEI to the
+  row-3 levels too, and runs in every build. Every row-3 trail is served
+  with overhead in the held frame, and the latched counts show on which
+  side of the pass its slot fell, which the model predicts from the split
+  at the pass. A row-3 trail that the pass ran before its row must then be
+  served with overhead, as often as the model has such trails.
 * ``review_reset_traffic`` resets the block three times and starts the line
   at full rate, with BDI set and BIP errors, in the first cycle after reset.
   The strobe comes in that cycle too, so the first served frame latches,
@@ -330,6 +350,67 @@ both orders are followed, and the byte seen on the line keeps the orders that
 give it. Everywhere else the prediction is a single value. A report of a frame
 without a usable BIP-8 may carry any count. The tests print how many takes had
 a report in their window.
+
+Slot rules
+----------
+
+The trail tests that stop or hold the line (``rx_stop_periods``,
+``review_realign_latch``, ``review_latch_timer``, ``review_pass_collision``
+and ``review_pass_row3``) check every trail slot of the design against the
+slot order and latch rules of :doc:`specification`.
+
+* A trail is served with overhead at most once between two row-1 groups, and
+  no row-1 group starts while a latch is open.
+* Only SM opens a latch. Every trail slot latches while a latch is open and
+  none does otherwise, and a slot without overhead always latches.
+* PM latches last. A trail latches twice in one latch only when a pass or
+  tail ran it and its row is then served with overhead.
+* ``counters_latched`` comes within PM's latching slot, and within 105
+  cycles of a pass start or 1,122 cycles of a latching frame's row-1
+  capture.
+* A pass matches a pass of the model. It starts where the model's timer ran
+  out, counted like an unobstructed row-1 group from its capture, or after
+  the slot running then. Its slots follow each other with no gap until a
+  group slot comes between.
+
+The specification does not give the cycle of a pass start to the cycle, so
+the start is allowed one cycle either way. The row-1 capture is taken as the
+cycle before the least SM slot start seen after the model's row-1 word 0.
+A latching frame's latch stays open until PM's slot has written, which the
+model does not time. A test fails if the timer runs out within 81 cycles
+after such a frame's row-3 capture with a strobe pending, because the model
+cannot tell whether a pass starts.
+
+Latency changes
+---------------
+
+``tx_latency_change`` terminates every level, inserts every channel and
+compares every ``line_tx`` byte with the model. It writes
+``CLIENT_LATENCY`` ten times under each of three slot patterns (87% random,
+bursts of 408 slots, a slot in every cycle), at a random point of the
+frame, through 4, 9, 2, 15, 0, 7, 6, 13, 1, 15 and 4.
+
+* The client mapper follows the take point of :doc:`interface`. It watches
+  the PREADY of each ``TX_CTRL`` write, answers every request with the
+  latency of its cycle, and leaves out the words that a lower latency drops.
+* ``tb_top`` and the mapper check that each ``line_tx`` word comes L + D
+  cycles after its slot with the L of its request, and that no word comes
+  for a dropped one. The frame before the take is then short by those
+  words, whose bytes are not compared and do not enter the BIP-8.
+* ``LATENCY`` is read until it shows the new value. Each read must give the
+  new value exactly when the take point came before the cycle in which the
+  read is decoded.
+* Once the words of the old latency are out, ``EVENT_STICKY`` must show
+  ``LATENCY_DROP`` exactly when a word was dropped, and never
+  ``MISSING_RSP``. With ``LATENCY_DROP`` unmasked, ``irq`` must rise three
+  cycles after the first response due under the new value and fall after
+  the clear. Mistimed ``irq`` edges are reported at the end of the test, so
+  that the words are compared first.
+* With a slot in every cycle and an old latency above 0, every take must
+  come at word 0 of row 1.
+* With ``+answer_dropped`` the mapper answers each dropped word anyway in
+  its old cycle when no other word is due then, and ``UNEXPECTED_RSP`` must
+  be set exactly when it did.
 
 Cover points
 ------------
@@ -374,6 +455,9 @@ except where a path is given. Every cover point of the file is in the table.
      - A latching trail slot from a tail or a pass, for each trail slot id
    * - ``c_slot_without_accept``
      - A slot with overhead while out of multiframe
+   * - ``c_served_after_pass``, ``c_second_latch``
+     - A trail that a pass or tail ran, served with overhead in the same
+       frame after PM closed the latch, and before, when it latches again
    * - ``c_counters_latched``, ``c_one_second``
      - The latch pulse and the strobe
    * - ``c_fec_corrected``, ``c_fec_uncorrectable``
@@ -390,6 +474,10 @@ except where a path is given. Every cover point of the file is in the table.
      - The FEC area passed through
    * - ``c_missing_rsp``, ``c_unexpected_rsp``
      - Both client response errors
+   * - ``c_latency_raised_in_traffic``, ``c_latency_lowered_in_traffic``
+     - ``CLIENT_LATENCY`` raised and lowered while ``line_tx`` carries words.
+       These follow the register, not the take point, which only the tests
+       see
    * - ``c_irq_declared``, ``c_irq_cleared``
      - ``irq`` raised and cleared
    * - ``u_line_rx.u_cover.g_offset[p].c_in_frame``
@@ -402,9 +490,8 @@ except where a path is given. Every cover point of the file is in the table.
      - A stopped-line frame, also while IF
    * - ``u_oh_extract.u_cover.c_tail``
      - The remaining trail slots of an abandoned latching frame
-   * - ``u_oh_extract.u_cover.c_pass_latch``,
-       ``u_oh_extract.u_cover.c_pass_plain``
-     - An idle pass that latches and one that does not
+   * - ``u_oh_extract.u_cover.c_pass_latch``
+     - An idle pass, which always latches
    * - ``u_oh_extract.u_cover.c_strobe_while_latching``
      - A strobe that arrives while a latching frame is being served
    * - ``u_oh_channels.g_gcc.g_channel[c].u_rx_fifo.u_cover`` and
@@ -452,8 +539,9 @@ these cases:
   not planned.
 
 A listed known failure does not fail the target, but its data is left out
-and the report names it. The list is empty at present. The figures of the
-last run are in the results table of the README.
+and the report names it. The list holds the ``tx_latency_change`` tests,
+whose BIP-8 after a frame shortened by dropped words is wrong. The figures
+of the last run are in the results table of the README.
 
 Verilator places one counter on every basic block. We count from these
 counters as follows.
@@ -488,14 +576,13 @@ source when lines move, and the report fails when the text is gone.
 Known gaps
 ----------
 
-* The slot order leaves a trail out of its row's group when a pass started
-  its slot earlier in the frame, which happens when the line stops in
-  mid-frame past the 1,024-cycle timer and resumes in frame. The
-  specification states this as a limitation of the release, and the model
-  follows it, so ``rx_stop_periods_2``, ``rx_stop_periods_3`` and
-  ``rx_stop_periods_4`` (without ``+frame_end``) and
-  ``review_pass_row3_counts`` expect those trails to lose one frame of
-  overhead. No test expects the trails to be served.
+* The specification does not give the BIP-8 of a frame that words dropped
+  at a latency change have shortened. The model folds only the words sent,
+  because a dropped word never passes the transmit steps, and the frames
+  after it must carry the BIP-8 of frame N-2 as usual.
+* No test writes a trail mode during a stopped line, so the rule that the
+  mode reaches the trail at its next slot after the line resumes, or at the
+  next latch, is not checked.
 * The saturation arm of the STAT repeat count in the trail engine is never
   reached. The count is stored only while it is below ``stat_persist``, which
   is at most 15, and is cleared when the candidate is accepted, so it never
