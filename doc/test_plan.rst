@@ -229,7 +229,9 @@ given. Every test of the lists appears in this table.
        sourced level in every compared transmit frame (see below)
    * - Transmit latency L + D and the valid token
      - ``tx_latency_0``, ``tx_latency_4``, ``tx_latency_9``,
-       ``tx_latency_15``, the per-word latency check of ``tb_top``
+       ``tx_latency_15`` (each ends by raising the latency while the slots
+       run, which must drop no word), the per-word latency check of
+       ``tb_top``
    * - Latency take point, ``LATENCY`` in ``TX_STATUS``, words dropped at a
        lower latency and ``LATENCY_DROP``
      - ``tx_latency_change`` in every build, also with ``+answer_dropped``
@@ -580,6 +582,9 @@ Known gaps
   at a latency change have shortened. The model folds only the words sent,
   because a dropped word never passes the transmit steps, and the frames
   after it must carry the BIP-8 of frame N-2 as usual.
+* Only ``tx_latency_change`` lowers the latency while ``line_tx`` carries
+  words. While it is a known failure, ``make coverage`` leaves its data out
+  and reports ``c_latency_lowered_in_traffic`` as never hit.
 * No test writes a trail mode during a stopped line, so the rule that the
   mode reaches the trail at its next slot after the line resumes, or at the
   next latch, is not checked.

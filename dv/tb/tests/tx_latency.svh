@@ -43,5 +43,28 @@ class tx_latency extends tx_test_base;
       env.wait_cycles(64);
       $display("TX LATENCY: L %0d, D %0d", env.ctrl.tx.client_latency, mapper.depth);
     end
+
+    // A higher latency written while the slots run drops no word, and every
+    // frame in flight is still compared
+    if (env.ctrl.tx.client_latency < 4'd15) begin
+      logic [31:0] data;
+      mapper.slot_mode = TX_SLOTS_RANDOM;
+      mapper.slot_percent = 87;
+      wait_tx_frames(1);
+      env.ctrl.tx.client_latency += 4'($urandom_range(15 - env.ctrl.tx.client_latency, 1));
+      data = {19'h0, env.ctrl.tx.sm_iae, 3'h0, env.ctrl.tx.fec_pass, 2'h0, env.ctrl.tx.maint,
+              env.ctrl.tx.client_latency};
+      env.apb.write(REG_TX_CTRL, data);
+      tx_model.reg_write(REG_TX_CTRL, data);
+      wait_tx_frames(2);
+      mapper.slot_mode = TX_SLOTS_OFF;
+      env.wait_cycles(64);
+      expect_model(mapper.latency_in_use == env.ctrl.tx.client_latency && mapper.last_drops == 0,
+                   "the higher latency was taken with no word dropped");
+      read_reg(EVENT_STICKY, data);
+      if (data[3]) env.fail("LATENCY_DROP is set after a higher latency was written");
+      $display("TX LATENCY: L %0d taken in traffic at cycle %0d", env.ctrl.tx.client_latency,
+               mapper.take_cycle);
+    end
   endtask
 endclass
