@@ -249,16 +249,17 @@ the requirements and the plan and its area-rework section.
      - Pass and flush slots change no state and touch only counter rows. A
        captured row group goes ahead of pass slots that have not started, and
        the service bound covers a pass followed by a group.
-     - ``review_pass_row3`` and ``review_pass_row3_counts`` (default): row 3
-       captured from 8 cycles before to 72 after a pass is due, with and
-       without a strobe. The service proof of ``make formal``, whose cover
-       run reaches a latching pass and a row-3 group captured during it from
-       a 1,026-cycle simulated prefix, and the harness sweeps
-       ``formal_service/pass_row1``, ``formal_service/pass_row1_latch``,
-       ``formal_service/pass_row2_latch``, ``formal_service/pass_row3``,
-       ``formal_service/pass_row3_latch``, ``formal_service/pass_row4_latch``,
+     - ``review_pass_row3`` (default) and ``review_pass_row3_counts`` (every
+       build): row 3 captured from 8 cycles before to 72 after a pass is due,
+       with and without a strobe. The service proof of ``make formal``, whose
+       cover run reaches a latching pass and a group captured after it from a
+       1,026-cycle simulated prefix, and the harness sweeps
+       ``formal_service/stop_row1`` to ``stop_row4``,
+       ``formal_service/pass_row1_latch`` to ``pass_row4_latch``,
+       ``formal_service/strobe_in_stop_row2``, ``strobe_in_stop_row3``,
        ``formal_service/tail_row2``, ``formal_service/tail_row3`` and
-       ``formal_service/random_line``.
+       ``formal_service/random_line``. A pass runs only for a pending strobe,
+       so the case arises only with a strobe in a stop.
    * - A3
      - medium
      - After reset the first row-1 group can start about 412 cycles in,
