@@ -221,9 +221,9 @@ module bdo_otl_rx_lane
   end
 
   // FRAME ALIGNMENT
-  // A hit at window bit o puts the lane frame start 8 bits earlier, so the
-  // aligned word in the output window is lane frame word 1 for o >= 8 and word
-  // 2 otherwise. That word is the check word of every later lane frame.
+  // A hit at window bit o starts the lane frame 8 bits earlier. The s1 word then
+  // completes lane frame word 1 for o above 8 and word 2 otherwise, the check word.
+  localparam offset_t SEARCH_LEAD = offset_t'(8);  // lane frame start to the hit, bits
   align_state_e align_state;
   align_state_e align_state_next;
   marker_kind_e marker_kind;
@@ -249,8 +249,8 @@ module bdo_otl_rx_lane
   block_word_t  this_word;
   logic         this_head;  // first block of the lane frame
 
-  assign candidate_word = s1_index[OFFSET_W-1] ? block_word_t'(1) : block_word_t'(2);
-  assign check_word = offset[OFFSET_W-1] ? block_word_t'(1) : block_word_t'(2);
+  assign candidate_word = (s1_index > SEARCH_LEAD) ? block_word_t'(1) : block_word_t'(2);
+  assign check_word = (offset > SEARCH_LEAD) ? block_word_t'(1) : block_word_t'(2);
 
   // After a counted lane frame leaves IF, the search waits until its MFAS word
   // has passed, so the LLM and MFAS of that lane frame are still read.
@@ -348,18 +348,18 @@ module bdo_otl_rx_lane
   end
 
   // ALIGNED WORD
-  // In s1 the history holds the s1 word and the one before it, and the aligned
-  // word starts (o - 8) mod 16 bits into the older one.
+  // In s1 the history holds the s1 word and the one before it. The aligned word
+  // ends in the s1 word, so it is the s1 word itself when o is 8.
   logic                     s2_valid;
   logic                     s2_head;
   lane_data_t               s2_data;
   block_word_t              s2_word;
   block_row_t               s2_row;
-  offset_t                  shift;
+  offset_t                  shift;  // (o - 8) mod 16
   logic        [OFFSET_W:0] select_low;
 
   assign shift = {~offset_next[OFFSET_W-1], offset_next[OFFSET_W-2:0]};
-  assign select_low = (OFFSET_W + 1)'(LANE_WORD_BITS) - {1'b0, shift};
+  assign select_low = {1'b0, offset_t'(-shift)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -221,10 +221,34 @@ module bdo_formal_otl_lane
 
   assign dut_position = count_t'((int'(u_dut.frame_count) * FRAME_ROWS + int'(u_dut.row_count))
       * BLOCK_WORDS + int'(u_dut.word_count));
-  assign candidate_word = candidate_offset[$bits(offset_t)-1] ? count_t'(1) : count_t'(2);
+  assign candidate_word = (candidate_offset > offset_t'(8)) ? count_t'(1) : count_t'(2);
   assign shadow_position = (candidate_word + words_since + 1'b1 >= count_t'(LANE_FRAME_LENGTH)) ?
       candidate_word + words_since + 1'b1 - count_t'(LANE_FRAME_LENGTH) :
       candidate_word + words_since + 1'b1;
+
+  // ALIGNED WORD
+  // The word put out for the s1 word is the 16 bits that end in it, at the
+  // offset in force. None of them waits for a later lane word.
+  offset_t    aligned_start;  // first bit of the word in the older word
+  lane_data_t aligned_expected;
+  logic       aligned_known;
+
+  assign aligned_start = u_dut.offset_next + offset_t'(8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligned_known <= 1'b0;
+    end else if (s1_valid) begin
+      aligned_known <= stored == 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      aligned_expected <= (aligned_start == '0) ? newer_word :
+          lane_data_t'({older_word, newer_word} >> (LANE_WORD_BITS - int'(aligned_start)));
+    end
+  end
 
   // IDLE TRACKING
   logic [1:0] idle_cycles;  // cycles without a word, up to the pipeline depth
@@ -265,6 +289,9 @@ module bdo_formal_otl_lane
       !dut_candidate || (s1_searched && s1_search_hit[dut_index]));
   a_candidate_lowest :
   assert property (@(posedge clk) disable iff (!rst_n) !dut_candidate || !lower_hit);
+  a_aligned_word_latest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !aligned_known || u_dut.s2_data == aligned_expected);
   a_hunt_takes_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) !(u_dut.align_state == STATE_HUNT
       && s1_valid && s1_searched && |s1_search_hit && !u_dut.search_held) || dut_candidate);

@@ -324,7 +324,7 @@ package otl_rx_lane_tb_pkg;
           end
         end
       end
-      check_count = offset >= 8 ? 1 : 2;
+      check_count = offset > 8 ? 1 : 2;
       if (candidate) begin
         this_count = check_count;
         state = CONFIRM;
@@ -351,13 +351,13 @@ package otl_rx_lane_tb_pkg;
       end
       count_next = (this_count + 1) % LANE_FRAME_WORDS;
 
-      // Aligned word from the word before and this one
+      // Aligned word ending in this one
       shift = (offset + 8) % 16;
       out.cycle = cycle + OUT_LATENCY;
-      out.data = 16'({newer, value} >> (16 - shift));
+      out.data = shift == 0 ? value : 16'({newer, value} >> (16 - shift));
       out.word = this_count % 8;
       out.row = (this_count / 8) % FRAME_ROWS;
-      out.first_bit = base_bit + 16 * (words - 1) + shift;
+      out.first_bit = base_bit + 16 * words + shift - (shift == 0 ? 0 : 16);
       if (out.word == 0 && out.row == 0) flywheel = (flywheel + 1) % LLM_COUNT;
       out.frame = flywheel;
       aligned.push_back(out);

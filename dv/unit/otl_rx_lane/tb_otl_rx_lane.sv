@@ -7,12 +7,15 @@ module tb_otl_rx_lane;
   localparam real FAST_RATE = 408.0 * 1.0001 / 467.0;  // words per cycle at +100 ppm
   localparam int DEFAULT_PERIODS = 2570;
   localparam int SHORT_PERIODS = 30;
+  localparam int HOLD_CYCLES = 30;
+  localparam int WORD_LATENCY = 3;  // from the lane word with the last bit at lane_rx
 
   typedef enum int {
     GAP_NOMINAL,
     GAP_RANDOM,
     GAP_CLUSTERED,
     GAP_BACK_TO_BACK,
+    GAP_HOLD,
     GAP_STOPPED
   } gap_e;
 
@@ -81,6 +84,8 @@ module tb_otl_rx_lane;
   real           credit;
   int            burst_left;
   int            burst_want;
+  int            hold_left;
+  int            holds;
   longint        cycle;
   longint        watchdog;
   longint        reset_cycle;
@@ -99,6 +104,10 @@ module tb_otl_rx_lane;
   int            error_count     [PHY_POSITIONS] [3];
   int            words_out       [PHY_POSITIONS];
   int            truth_checked   [PHY_POSITIONS];
+  int            latency_max     [PHY_POSITIONS];
+
+  // Cycle of every delivered lane word at lane_rx, by position and word index
+  longint        port_cycle      [PHY_POSITIONS] [longint];
 
   // Expected status, applied from the model's snapshots as their cycles come
   model_status_t expected        [PHY_POSITIONS];
@@ -137,6 +146,13 @@ module tb_otl_rx_lane;
         return 1'b0;
       end
       GAP_BACK_TO_BACK: return 1'b1;
+      GAP_HOLD: begin
+        if (hold_left > 0) begin
+          hold_left--;
+          return 1'b0;
+        end
+        return real'($urandom) / 4294967296.0 < FAST_RATE;
+      end
       default: return 1'b0;
     endcase
   endfunction
@@ -188,10 +204,20 @@ module tb_otl_rx_lane;
     if (m.aligned.size() > 0 && m.aligned[0].cycle == cycle) begin
       aligned_t a = m.aligned.pop_front();
       bit want_valid = !expected[q].oor;
+      longint last_word = (a.first_bit + LANE_WORD_BITS - 1) / LANE_WORD_BITS;
+      longint latency;
       if (word[q].valid !== want_valid)
         fail($sformatf("position %0d: word valid %b, model %b", q, word[q].valid, want_valid));
+      if (!port_cycle[q].exists(last_word))
+        fail($sformatf("position %0d: lane word %0d was never sent", q, last_word));
+      latency = cycle - port_cycle[q][last_word];
+      port_cycle[q].delete(last_word);
       if (want_valid) begin
         words_out[q]++;
+        if (latency != WORD_LATENCY) begin
+          fail($sformatf("position %0d: word out %0d cycles after its last lane word", q, latency));
+        end
+        if (latency > latency_max[q]) latency_max[q] = int'(latency);
         if (word[q].data !== a.data)
           fail($sformatf("position %0d: data %h, model %h", q, word[q].data, a.data));
         if (word[q].word !== block_word_t'(a.word) || word[q].block_row !== block_row_t'(a.row)
@@ -319,6 +345,7 @@ module tb_otl_rx_lane;
   // DRIVER
   task automatic drive_input();
     bit valid = next_valid();
+    bit chunk_end;
     lane_rx_t phy = '0;
     longint sample = cycle + 1;  // the rising edge that takes these inputs
 
@@ -328,10 +355,18 @@ module tb_otl_rx_lane;
         bit [15:0] value = source[q].next_word();
         for (int k = 0; k < LANE_WORD_BITS; k++)
         phy.data[PHY_WORD_BITS-1-PHY_POSITIONS*k-q] = value[15-k];
+        port_cycle[q][source[q].delivered/LANE_WORD_BITS-1] = cycle;
         model[q].word(value, sample);
       end
       idle_cycles = 0;
       last_word_cycle = sample;
+
+      // Hold after some of the words that end a chunk on position 0
+      chunk_end = model[0].aligned[$].word % 4 == 3;
+      if (gap_mode == GAP_HOLD && chunk_end && $urandom_range(3, 0) == 0) begin
+        hold_left = HOLD_CYCLES;
+        holds++;
+      end
     end else begin
       idle_cycles++;
       if (idle_cycles == longint'(LANE_FRAME_FRAMES) * longint'(frame_period)) begin
@@ -408,6 +443,7 @@ module tb_otl_rx_lane;
     longint start = 16 * longint'($urandom_range(LANE_FRAME_WORDS - 64, 1)) + (16 - offset) % 16;
     if (llm_frame < 0) llm_frame = $urandom_range(11, 0);
     source[q] = new(number, llm_frame, $urandom_range(255, 0), start);
+    port_cycle[q].delete();
   endfunction
 
   function automatic void new_sources();
@@ -492,7 +528,9 @@ module tb_otl_rx_lane;
       error_count[q] = '{0, 0, 0};
       words_out[q] = 0;
       truth_checked[q] = 0;
+      latency_max[q] = 0;
     end
+    holds = 0;
   endfunction
 
   // Every position in frame with an accepted number, and words checked against the far end
@@ -795,8 +833,13 @@ module tb_otl_rx_lane;
 
   // A one-bit slip in lane frame 4: the old position fails from lane frame 5,
   // OOF with lane frame 9, lane frame 10 is the candidate and 11 confirms.
-  task automatic test_slip(int slip);
+  // With offset 7 the search pattern starts in the last bit of a lane word, so
+  // an inserted bit moves the pattern of lane frame 9 into the next word, which
+  // arrives before its MFAS word and must not become a candidate. With offset 0
+  // the search resumes after OOF with the word that holds the LLM.
+  task automatic test_slip(int slip, int offset = -1);
     new_sources();
+    if (offset >= 0) new_source(4, source[4].number, offset);
     gap_mode = GAP_RANDOM;
     clear_counts();
     acquire();
@@ -811,6 +854,31 @@ module tb_otl_rx_lane;
     expect_edge_frame(4, "oollm", 1'b1, 0, 9);
     expect_edge_frame(4, "oollm", 1'b0, 0, 12);
     expect_errors(4, 5, 5, 5);
+    expect_locked();
+  endtask
+
+  // Positions 0 and 1 carry lane frames at bit offset 0, so every aligned word
+  // is one whole lane word. The physical lane holds for 30 cycles after some of
+  // the words that end a chunk on position 0, and the next word must not wait
+  // for the lane to resume.
+  task automatic test_latency_hold();
+    new_sources();
+    new_source(0, source[0].number, 0);
+    new_source(1, source[1].number, 0);
+    gap_mode = GAP_RANDOM;
+    clear_counts();
+    acquire();
+    gap_mode = GAP_HOLD;
+    run_to_frame(0, 4);
+    if (holds < 100) fail($sformatf("only %0d holds", holds));
+    $display("%0d holds of %0d cycles", holds, HOLD_CYCLES);
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      expect_edges(q, "oof", 0, 1);
+      expect_edges(q, "oor", 0, 1);
+      expect_errors(q, 0, 0, 0);
+      $display("position %0d at offset %0d: %0d words out, latency %0d cycles", q,
+               (16 - int'(source[q].start_bit % 16)) % 16, words_out[q], latency_max[q]);
+    end
     expect_locked();
   endtask
 
@@ -878,6 +946,8 @@ module tb_otl_rx_lane;
     credit = 0.0;
     burst_left = 0;
     burst_want = 1;
+    hold_left = 0;
+    holds = 0;
     cycle = 0;
     active = 1'b0;
     watchdog = 2_000_000;
@@ -901,6 +971,10 @@ module tb_otl_rx_lane;
       "lof_default": test_lof_default();
       "slip_delete": test_slip(1);
       "slip_insert": test_slip(-1);
+      "slip_word_edge": test_slip(-1, 7);
+      "slip_start_delete": test_slip(1, 0);
+      "slip_start_insert": test_slip(-1, 0);
+      "latency_hold": test_latency_hold();
       "reset_mid_traffic": test_reset_mid_traffic();
       "random_mix": test_random_mix();
       default: fail($sformatf("unknown test %s", test_name));
