@@ -258,7 +258,7 @@ module bdo_tx
   logic [MAX_TRAILS-1:0][7:0] staged_tti;
   logic [           7:0]      staged_psi;
   logic [           7:0]      staged_ftfl;
-  logic [           7:0]      bip_frame_n2_q;
+  logic [           1:0][7:0] bip_closed_q;  // 0: last frame closed, 1: the frame before
 
   assign maint_active   = tx_cfg.maint != MAINT_NONE;
   assign join_word_zero = join_position_q.word == '0;
@@ -315,7 +315,7 @@ module bdo_tx
     // SM
     insert_enable[ROW_SM][COL_SM-1+:3] = '1;
     insert_byte[ROW_SM][COL_SM-1]      = staged_tti[TRAIL_SM];
-    insert_byte[ROW_SM][COL_SM]        = bip_frame_n2_q;
+    insert_byte[ROW_SM][COL_SM]        = bip_closed_q[0];
     if (level_insert[TRAIL_SM]) begin
       insert_byte[ROW_SM][COL_SM+1] = {
         bwd_info[TRAIL_SM].bei_biae, bwd_info[TRAIL_SM].bdi, tx_cfg.sm_iae, 2'b00
@@ -337,7 +337,7 @@ module bdo_tx
       if (trail_present(CFG, trail)) begin
         insert_enable[trail_row(trail)][trail_col(trail)-1+:3] = {3{level_insert[trail]}};
         insert_byte[trail_row(trail)][trail_col(trail)-1] = staged_tti[trail];
-        insert_byte[trail_row(trail)][trail_col(trail)] = bip_frame_n2_q;
+        insert_byte[trail_row(trail)][trail_col(trail)] = bip_closed_q[1];
         insert_byte[trail_row(trail)][trail_col(trail)+1] = {
             bwd_info[trail].bei_biae, bwd_info[trail].bdi, trail_cfg[trail].tx_stat};
       end
@@ -389,7 +389,6 @@ module bdo_tx
   word_t           insert_data;
   logic            oh_valid_q;
   logic            oh_sof_q;
-  logic            oh_last_q;  // last OPU word of the frame
   opu_span_e       oh_span_q;
   word_t           oh_data_q;
 
@@ -434,12 +433,10 @@ module bdo_tx
     if (!rst_n) begin
       oh_valid_q <= 1'b0;
       oh_sof_q   <= 1'b0;
-      oh_last_q  <= 1'b0;
       oh_span_q  <= SPAN_NONE;
     end else begin
       oh_valid_q <= join_valid_q;
       oh_sof_q   <= join_valid_q && join_word_zero && (join_position_q.row == '0);
-      oh_last_q  <= join_valid_q && (join_span == SPAN_TAIL) && (join_position_q.row == LAST_ROW);
       oh_span_q  <= join_span;
     end
   end
@@ -470,14 +467,15 @@ module bdo_tx
   );
 
   // BIP-8
-  // One sum serves every level. It closes on the last OPU word, so that from then on until
-  // the next close the frame N-2 value belongs to the frame that follows.
+  // One sum serves every level. A frame closes when word 0 of the next frame reaches the sum,
+  // not at its last OPU word, because a lower latency can drop that word and the frame must
+  // still close over the words it sent. The close comes two cycles after word 0 is inserted,
+  // so the SM byte takes the last closed frame and the later rows the frame before it.
   logic [7:0] bip_word;
   logic [7:0] bip_word_q;
   logic       bip_valid_q;
-  logic       bip_last_q;
+  logic       bip_sof_q;
   logic [7:0] bip_sum_q;
-  logic [7:0] bip_frame_n1_q;
 
   always_comb begin
     bip_word = '0;
@@ -491,11 +489,11 @@ module bdo_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bip_valid_q <= 1'b0;
-      bip_last_q  <= 1'b0;
+      bip_sof_q   <= 1'b0;
       bip_word_q  <= '0;
     end else begin
       bip_valid_q <= oh_valid_q;
-      bip_last_q  <= oh_last_q;
+      bip_sof_q   <= oh_sof_q;
       if (oh_valid_q) begin
         bip_word_q <= bip_word;
       end
@@ -504,14 +502,12 @@ module bdo_tx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bip_sum_q      <= '0;
-      bip_frame_n1_q <= '0;
-      bip_frame_n2_q <= '0;
+      bip_sum_q    <= '0;
+      bip_closed_q <= '0;
     end else if (bip_valid_q) begin
-      if (bip_last_q) begin
-        bip_sum_q      <= '0;
-        bip_frame_n1_q <= bip_sum_q ^ bip_word_q;
-        bip_frame_n2_q <= bip_frame_n1_q;
+      if (bip_sof_q) begin
+        bip_sum_q    <= bip_word_q;
+        bip_closed_q <= {bip_closed_q[0], bip_sum_q};
       end else begin
         bip_sum_q <= bip_sum_q ^ bip_word_q;
       end
@@ -681,6 +677,56 @@ module bdo_tx
     end else begin : g_absent
       assert property (@(posedge clk) disable iff (!rst_n) !gcc_tx_pop[channel]);
     end
+  end
+
+  // Every BIP-8 byte sent is the BIP-8 of frame N-2 over the words that reached insertion,
+  // closed at the next word 0 of row 1, so a frame short of dropped words counts what it sent
+  logic [           7:0]      check_bip_word;
+  logic [           7:0]      check_bip_sum_q;
+  logic [           1:0][7:0] check_bip_closed_q;  // 0: last frame closed, 1: the frame before
+  logic [           7:0]      check_bip_expected;
+  logic [MAX_TRAILS-1:0]      check_bip_due_q;  // the word now after insertion carries the byte
+  logic [MAX_TRAILS-1:0]      check_bip_sent;
+
+  always_comb begin
+    check_bip_word = '0;
+    for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
+      if (lane_in_opu(oh_span_q, lane)) begin
+        check_bip_word = check_bip_word ^ lane_byte(oh_data_q, lane);
+      end
+    end
+  end
+
+  assign check_bip_expected = oh_sof_q ? check_bip_closed_q[0] : check_bip_closed_q[1];
+
+  always_comb begin
+    for (int unsigned trail = 0; trail < MAX_TRAILS; trail++) begin
+      check_bip_sent[trail] = lane_byte(oh_data_q, trail_col(trail)) == check_bip_expected;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_bip_sum_q    <= '0;
+      check_bip_closed_q <= '0;
+      check_bip_due_q    <= '0;
+    end else begin
+      if (oh_valid_q && oh_sof_q) begin
+        check_bip_sum_q    <= check_bip_word;
+        check_bip_closed_q <= {check_bip_closed_q[0], check_bip_sum_q};
+      end else if (oh_valid_q) begin
+        check_bip_sum_q <= check_bip_sum_q ^ check_bip_word;
+      end
+      for (int unsigned trail = 0; trail < MAX_TRAILS; trail++) begin
+        check_bip_due_q[trail] <= row_passing && (int'(join_position_q.row) == trail_row(trail)) &&
+            insert_enable[trail_row(trail)][trail_col(trail)];
+      end
+    end
+  end
+
+  for (genvar trail = 0; trail < MAX_TRAILS; trail++) begin : g_check_bip
+    assert property (@(posedge clk) disable iff (!rst_n)
+      check_bip_due_q[trail] |-> oh_valid_q && check_bip_sent[trail]);
   end
 `endif
 
