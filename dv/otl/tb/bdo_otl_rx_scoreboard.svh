@@ -157,6 +157,12 @@ class bdo_otl_rx_scoreboard;
         int latency;
         if (seen > complete_cycle) complete_cycle = seen;
         latency = int'(cycle - complete_cycle);
+        // Words built while corruption is expected may come from other bits than the
+        // sent ones, so their latency is not defined.
+        if (expect_corruption) begin
+          words_checked++;
+          return "";
+        end
         if (latency < 1 || latency >= latency_bound)
           return $sformatf(
               {"word %0d of frame %0d leaves %0d cycles after its lane words and those of ",
@@ -179,7 +185,7 @@ class bdo_otl_rx_scoreboard;
     end
 
     // A word whose lane words are all in must leave within the bound
-    if (in_run && aligned) begin
+    if (in_run && aligned && !expect_corruption) begin
       longint next_frame = (index == FRAME_WORDS - 1) ? frame + 1 : frame;
       int     next_index = (index == FRAME_WORDS - 1) ? 0 : index + 1;
       longint seen = arrival_of(next_frame, next_index);

@@ -92,6 +92,7 @@ package otl_deskew_tb_pkg;
     real  credit;
     int   hold_percent;
     int   stop_cycles;
+    int   hold_cycles;  // words held back are owed and then sent back to back
 
     function new(gap_e mode, real rate);
       this.mode         = mode;
@@ -99,11 +100,17 @@ package otl_deskew_tb_pkg;
       this.credit       = 0.0;
       this.hold_percent = 60;
       this.stop_cycles  = 0;
+      this.hold_cycles  = 0;
     endfunction
 
     function automatic bit next(input bit shared_slot);
       if (stop_cycles > 0) begin
         stop_cycles--;
+        return 1'b0;
+      end
+      if (hold_cycles > 0) begin
+        hold_cycles--;
+        credit += rate;
         return 1'b0;
       end
       case (mode)

@@ -7,6 +7,7 @@ module tb_otl_deskew;
   localparam int PERIOD_CYCLES = 467;
   localparam int START_LEAD = 21;  // chunks, the deskew's default
   localparam int LATENCY_LIMIT = 24;  // cycles from the reorder input to otu_rx
+  localparam int FRAME_END_LATENCY = 19;  // least latency of the last of 15 words freed at once
   localparam int HISTORY = 16384;  // lane words remembered per lane
   localparam int WATCHDOG_CYCLES = 400000;
 
@@ -504,6 +505,60 @@ module tb_otl_deskew;
     end
   endtask
 
+  // One lane lags all others. At the end of each frame in which it carries
+  // block 0, its last chunk of the frame frees 15 words at once (the last row,
+  // and the next frame's first row but its last word), and they leave one per
+  // cycle. The run covers 20 frame ends, so this lane meets that case.
+  task automatic test_lagging_lane(input int lag_words);
+    int lane = $urandom_range(OTL_LANES - 1, 0);
+    setup(GAP_JITTER, NOMINAL_RATE, 30, 1'b1);
+    for (int l = 0; l < OTL_LANES; l++) begin
+      if (l != lane) set_skew(l, lag_words);
+    end
+    lanes_on = 1'b1;
+    run_frames(26);
+    expect_count("alignments", alignments, 1);
+    expect_count("losses", losses, 0);
+    expect_words(20 * FRAME_WORDS);
+    if (latency_max < FRAME_END_LATENCY) begin
+      fail($sformatf("latency at most %0d, so no frame end waited on lane %0d", latency_max, lane));
+    end
+  endtask
+
+  // The lagging lane's physical lane holds right after the lane presents the
+  // last word of a chunk, and then catches up back to back
+  task automatic test_lane_hold(input int hold_cycles, input int holds);
+    int lane = $urandom_range(OTL_LANES - 1, 0);
+    int phy = 0;
+    setup(GAP_JITTER, NOMINAL_RATE, 21, 1'b1);
+    for (int l = 0; l < OTL_LANES; l++) begin
+      if (l != lane) set_skew(l, 20);
+    end
+    for (int position = 0; position < OTL_LANES; position++) begin
+      if (perm[position] == lane) phy = position / PHY_POSITIONS;
+    end
+    lanes_on = 1'b1;
+    run_frames(6);
+    expect_count("alignments", alignments, 1);
+
+    // Each hold starts in the cycle after the chunk's last word
+    for (int i = 0; i < holds; i++) begin
+      run_cycles($urandom_range(600, 200));
+      forever begin
+        int last;
+        @(posedge clk);
+        last = next_index[lane] - 1;
+        if (last % CHUNK_WORDS == CHUNK_WORDS - 1 && presented[lane][last%HISTORY] == cycle) break;
+      end
+      gaps[phy].hold_cycles = hold_cycles;
+    end
+
+    run_frames(2);
+    expect_count("alignments", alignments, 1);
+    expect_count("losses", losses, 0);
+    expect_words(6 * FRAME_WORDS);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "stream_zero_skew";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -551,6 +606,9 @@ module tb_otl_deskew;
       "lol_timer": test_lol_timer();
       "lol_oollm": test_oollm();
       "skew_measure": test_skew_measure();
+      "lagging_lane": test_lagging_lane(40);
+      "lagging_lane_far": test_lagging_lane(64);
+      "lane_hold": test_lane_hold(30, 12);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
