@@ -119,6 +119,7 @@ class tx_latency_change extends tx_test_base;
   virtual task tx_body();
     tx_slot_mode_e patterns[3] = '{TX_SLOTS_RANDOM, TX_SLOTS_BACK_TO_BACK, TX_SLOTS_EVERY_CYCLE};
     int            takes;
+    int            takes_before;  // the setup write of the latency is taken too
     terminate_all();
     for (int t = 1; t < num_trails(env.cfg); t++) env.ctrl.trail[t].tx_stat = 3'($urandom);
     env.ctrl.tx.sm_iae   = 1'b1;
@@ -143,6 +144,7 @@ class tx_latency_change extends tx_test_base;
     tx_model.bwd_from_frame = mapper.request_frame + 1;
     env.apb.write(EVENT_MASK, 32'(EVENT_LATENCY_DROP));
     check_from_next_frame();
+    takes_before = mapper.takes;
     foreach (patterns[p]) begin
       int drops = mapper.words_dropped;
       int at_sof = mapper.takes_at_sof;
@@ -159,7 +161,7 @@ class tx_latency_change extends tx_test_base;
     mapper.slot_mode = TX_SLOTS_OFF;
     env.wait_cycles(64);
     if (mapper.slot_cycle.size() != 0) env.fail("slots are still waiting for their line_tx words");
-    takes = mapper.takes;
+    takes = mapper.takes - takes_before;
     $display("TX LATENCY CHANGE: %0d takes, %0d at word 0 of row 1, %0d words dropped, %0d drop events, %0d TX_STATUS reads, %0d dropped words answered (%0d in a cycle with a word due)",
              takes, mapper.takes_at_sof, mapper.words_dropped, drop_events, status_reads,
              mapper.stray_sent, mapper.stray_skipped);
