@@ -139,7 +139,8 @@ Such a word is dropped, and these are at most the old ``L`` minus the new
 * The transmit frame counters do not skip the dropped words, so the frame
   that ends at the take point is short on ``line_tx`` by the dropped words,
   and the far end can lose frame alignment. The word requested at the take
-  point is word 0 of row 1, so every later frame is whole.
+  point is word 0 of row 1, so every later frame is whole. The BIP-8 of the
+  short frame is given in the transmitter steps of :doc:`specification`.
 
 To lower the latency without a loss, software stops ``line_tx_slot`` for at
 least the old ``L`` cycles, so that the first case applies.

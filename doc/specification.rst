@@ -758,7 +758,11 @@ Each word then passes these steps in order.
    when PM is terminated. A disabled channel passes the client's bytes, and
    its FIFO is not read.
 4. The OPU is folded into the frame's BIP-8. This comes after PSI insertion
-   because PSI lies inside the OPU.
+   because PSI lies inside the OPU. A frame's BIP-8 covers only the words sent
+   for it on ``line_tx``. When a lower client latency drops words at the end
+   of a frame (see :doc:`interface`), that frame's BIP-8 is closed over the
+   words it sent, and frame N+2 carries it in every level's BIP-8 byte as
+   usual.
 5. OTU overhead: FAS, MFAS, the SM bytes (TTI from the SM transmit region, the
    BIP-8 of frame N-2, BEI/BIAE and BDI from the backward information when SM
    is terminated, IAE from the register), GCC0 from its FIFO and zeros in
@@ -886,12 +890,14 @@ Each receive position aligns its own stream, as the framer does with the line.
   check is made, and IF or OOF is entered, at the arrival of the lane word
   that holds the first bit of lane frame word 2 when the lane frame starts in
   bits 0 to 7 of a lane word, and of word 3 otherwise. The LLM and MFAS are
-  read at the arrival of the word that holds the first bit of lane frame word
-  4, and the LLM and MFAS errors, the acceptance or withdrawal of the lane
+  read at the arrival of the word that holds the last bit of lane frame word
+  3, and the LLM and MFAS errors, the acceptance or withdrawal of the lane
   number, OOLLM and OOMFAS take effect there.
 * When OOF is entered before the LLM and MFAS of a counted lane frame are
-  read, the search resumes with the lane word that holds the first bit of its
-  MFAS byte, so they are still read.
+  read, the search resumes with the lane word before the one that holds the
+  last bit of lane frame word 3, so they are still read. That word holds the
+  first bit of the MFAS byte, or the LLM when the lane frame starts at bit 0
+  of a lane word.
 * A stopped physical lane is seen as such. Every ``20 x frame_period``
   consecutive cycles without a valid word on a physical lane count, for each
   of its five positions, as one lane frame in which the FAS, the LLM and the
@@ -955,11 +961,12 @@ When a lane enters IR, its flywheel takes the LLM of the accepting lane frame.
 The flywheel then steps by one every 51 blocks (408 lane words), modulo 240,
 and never follows the received LLM while IR holds. A lane's words are passed to
 the reorder unit, tagged with the flywheel LLM ``v``, the block row ``b`` and
-the word in the block, only while the lane is IF and IR. A word is passed when
-the lane is IF and IR after the decisions made at the arrival of the lane word
-after the one that holds its first bit, so the first word passed is lane frame
-word 4 of the accepting lane frame. An errored LLM byte therefore never moves a
-lane's data.
+the word in the block, only while the lane is IF and IR. A word leaves three
+cycles after the cycle in which the lane word that holds its last bit is at
+``lane_rx``, whatever the gaps. It is passed when the lane is IF and IR with the
+check made at the arrival of that lane word, before the LLM and MFAS read there
+take effect, so the first word passed is lane frame word 4 of the accepting lane
+frame. An errored LLM byte therefore never moves a lane's data.
 
 Reorder
 ~~~~~~~
