@@ -370,10 +370,16 @@ testbench ``system/name``, and unit and harness tests ``unit/name``, as in
        every receive test and requires under 40 cycles, and
        ``tb_otl_deskew`` requires at most 24 cycles from its inputs.
        ``otl/rx_skew_sweep`` makes each logical lane in turn lag or lead the
-       others by 126 to 128 lane bytes. Two tests miss the bound and are
-       known failures: ``otl/rx_lane_hold`` (a physical lane held for 30
-       cycles) and ``otl/alarm_high_skew`` (one lane 40 lane words behind),
-       see :doc:`test_plan`.
+       others by 126 to 128 lane bytes, ``otl/rx_lane_hold`` holds the
+       physical lane of a lagging lane for 30 cycles, and
+       ``otl/alarm_high_skew`` puts one lane 40 and then 72 lane words
+       behind. At the reorder input, unit tests ``otl_deskew/lagging_lane``
+       and ``otl_deskew/lagging_lane_far`` put one lane 40 or 64 lane words
+       behind, and ``otl_deskew/lane_hold`` holds a lagging lane's physical
+       lane for 30 cycles. ``otl_rx_lane/latency_hold`` holds a physical lane
+       with two positions at bit offset 0, and every word must leave 3
+       cycles after its last lane word. Words that leave while a test
+       expects corruption are given no latency (see :doc:`test_plan`).
    * - L4
      - medium
      - The plan withdrew a lane number after five bad LLMs but had no OOR or
@@ -392,9 +398,9 @@ testbench ``system/name``, and unit and harness tests ``unit/name``, as in
        ``otl/alarm_stuck``, ``otl/alarm_slip_delete``,
        ``otl/alarm_slip_insert``, ``otl/alarm_stop``,
        ``otl/alarm_lol_default``, ``otl/alarm_high_skew_small``,
-       ``otl/alarm_regs`` and ``otl/alarm_irq``. High skew is checked at
-       thresholds of 6 to 46 lane words, not at its reset value of 63,
-       because ``otl/alarm_high_skew`` fails before that. The counters are
+       ``otl/alarm_high_skew``, ``otl/alarm_regs`` and ``otl/alarm_irq``.
+       High skew is checked at thresholds of 6 to 82 lane words and at its
+       reset value of 63. The counters are
        compared with the model only at strobes away from lane frame
        decisions, and they are never driven to saturation.
    * - L5

@@ -246,6 +246,10 @@ given. Every test of the lists appears in this table.
        computes its own PM BIP-8 and PT)
    * - Transmit BIP-8 after PSI insertion
      - ``tx_loopback``, ``tx_r1_psi``, ``review_pm_passthrough``
+   * - BIP-8 of a frame shortened by dropped words, carried by frame N+2
+     - ``tx_latency_change`` in every build (every BIP-8 byte against the
+       model), and the assertion of ``bdo_tx`` in every test that each
+       BIP-8 byte sent is the fold of the words sent in frame N-2
    * - Transmit staging entries refilled after their row
      - ``tx_r1_psi``
    * - Register map, reset values, masks and PSLVERR
@@ -398,7 +402,9 @@ frame, through 4, 9, 2, 15, 0, 7, 6, 13, 1, 15 and 4.
 * ``tb_top`` and the mapper check that each ``line_tx`` word comes L + D
   cycles after its slot with the L of its request, and that no word comes
   for a dropped one. The frame before the take is then short by those
-  words, whose bytes are not compared and do not enter the BIP-8.
+  words, whose bytes are not compared. Its BIP-8 covers only the words
+  sent, as transmitter step 4 of :doc:`specification` states, and frame
+  N+2 must carry it in every level's BIP-8 byte.
 * ``LATENCY`` is read until it shows the new value. Each read must give the
   new value exactly when the take point came before the cycle in which the
   read is decoded.
@@ -413,6 +419,9 @@ frame, through 4, 9, 2, 15, 0, 7, 6, 13, 1, 15 and 4.
 * With ``+answer_dropped`` the mapper answers each dropped word anyway in
   its old cycle when no other word is due then, and ``UNEXPECTED_RSP`` must
   be set exactly when it did.
+* The test counts the takes from the end of its setup, so the take of the
+  starting latency is left out, and it must see exactly one take for each
+  of its 30 writes.
 
 Cover points
 ------------
@@ -541,9 +550,8 @@ these cases:
   not planned.
 
 A listed known failure does not fail the target, but its data is left out
-and the report names it. The list holds the ``tx_latency_change`` tests,
-whose BIP-8 after a frame shortened by dropped words is wrong. The figures
-of the last run are in the results table of the README.
+and the report names it. The list is empty at present. The figures of the
+last run are in the results table of the README.
 
 Verilator places one counter on every basic block. We count from these
 counters as follows.
@@ -578,13 +586,8 @@ source when lines move, and the report fails when the text is gone.
 Known gaps
 ----------
 
-* The specification does not give the BIP-8 of a frame that words dropped
-  at a latency change have shortened. The model folds only the words sent,
-  because a dropped word never passes the transmit steps, and the frames
-  after it must carry the BIP-8 of frame N-2 as usual.
 * Only ``tx_latency_change`` lowers the latency while ``line_tx`` carries
-  words. While it is a known failure, ``make coverage`` leaves its data out
-  and reports ``c_latency_lowered_in_traffic`` as never hit.
+  words.
 * No test writes a trail mode during a stopped line, so the rule that the
   mode reaches the trail at its next slot after the line resumes, or at the
   next latch, is not checked.
@@ -671,16 +674,20 @@ OTL testbenches
        lane, each fed by its own far-end lane source. A lane model applies the
        lane rules per lane word and predicts the status, the error pulses and
        each aligned word with its tags. They are compared in every cycle, and
-       so are the period and stop ticks. A word that starts on a true lane
-       word boundary is also compared with the far end.
+       so are the period and stop ticks. Every word passed must leave
+       exactly 3 cycles after the cycle in which the lane word that holds its
+       last bit was at ``lane_rx``. A word that starts on a true lane word
+       boundary is also compared with the far end.
    * - ``tb_otl_deskew``
      - ``dv/unit/otl_deskew/tests.list``
      - The reorder and deskew units, fed with tagged lane words and with a
        lane status that the test drives. Skew is set in lane words. The
        physical lanes share one gap pattern, hold back up to 7 words each (a
        gap difference of up to 16 lane words) or run back to back, at the
-       nominal rate or 100 ppm fast. Every ``otu_rx`` word is compared with
-       the far-end stream, and the start rule is checked at every alignment.
+       nominal rate or 100 ppm fast. A physical lane can also hold its words
+       for a number of cycles and then send those it owes back to back.
+       Every ``otu_rx`` word is compared with the far-end stream, and the
+       start rule is checked at every alignment.
    * - ``tb_system``
      - ``dv/tests/system.list``
      - Framer transmit, a FEC pass-through model, OTL transmit, a skew model
@@ -733,8 +740,11 @@ with its properties as concurrent assertions, as ``formal_otl_lane/*`` and
        the check pattern at the same offset 16 lane words later, with no
        stopped period in between. Every candidate has the search pattern, no
        lower offset of the same word has one, and a searching lane with a hit
-       takes a candidate. The lane words are free, and a stop tick may come
-       only after three idle cycles. In simulation ``frames`` must reach IF
+       takes a candidate. The aligned word put out for a lane word is the 16
+       bits that end in that lane word at the offset in force, so no word
+       waits for a later lane word (``a_aligned_word_latest``). The lane
+       words are free, and a stop tick may come only after three idle
+       cycles. In simulation ``frames`` must reach IF
        on a framed stream with gaps, ``noise`` must take candidates on planted
        patterns and never declare IF, and ``stops`` must reach IF after 80
        short bursts, each ended by a stop tick.
@@ -821,8 +831,13 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        LLM and MFAS are still read
      - every ``otl_rx_lane`` test, at fixed delays from the deciding word
        (see `OTL tolerances and readings`_), in particular
-       ``otl_rx_lane/fas_corrupt_5``, ``otl_rx_lane/slip_delete`` and
-       ``otl_rx_lane/slip_insert``
+       ``otl_rx_lane/fas_corrupt_5``, ``otl_rx_lane/slip_delete``,
+       ``otl_rx_lane/slip_insert``, ``otl_rx_lane/slip_start_delete`` and
+       ``otl_rx_lane/slip_start_insert`` (a lane frame at bit offset 0,
+       whose search resumes after OOF with the word that holds the LLM), and
+       ``otl_rx_lane/slip_word_edge`` (an inserted bit moves the search
+       pattern from the last bit of a lane word into the next word, which
+       arrives before its MFAS word and must not become a candidate)
    * - Stopped physical lane counted as a lane frame with FAS, LLM and MFAS
        wrong, flywheel held
      - ``otl_rx_lane/stopped_pause`` (three periods, three errors of each
@@ -847,9 +862,9 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        ``otl_rx_lane/llm_errors``, the accepted number against the model in
        every alarm test and against the far end in the clean system runs
    * - OOLLM and OOMFAS, kept through OOF
-     - ``otl_rx_lane/llm_errors``, ``otl_rx_lane/mfas_errors``,
-       ``otl_rx_lane/slip_delete`` and ``otl_rx_lane/slip_insert`` (OOLLM
-       with OOF in lane frame 9, cleared in lane frame 12),
+     - ``otl_rx_lane/llm_errors``, ``otl_rx_lane/mfas_errors``, the five
+       ``otl_rx_lane/slip_*`` tests (OOLLM with OOF in lane frame 9, cleared
+       in lane frame 12),
        ``otl_rx_lane/stopped_long``, ``otl/alarm_llm``, ``otl/alarm_mfas``,
        ``otl/alarm_stuck``, ``otl/alarm_slip_delete``,
        ``otl/alarm_slip_insert``, ``otl/alarm_irq``
@@ -858,6 +873,13 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        ``otl_rx_lane/random_mix`` compare the LLM tag with the model only),
        ``otl/rx_llm_restore_on`` and ``otl/rx_llm_restore_off`` (errored
        FAS, LLM and MFAS bytes in two lane frames move no data)
+   * - A passed word 3 cycles after the lane word that holds its last bit,
+       whatever the gaps
+     - the per-word check of every ``otl_rx_lane`` test,
+       ``otl_rx_lane/latency_hold`` (positions 0 and 1 at bit offset 0, the
+       physical lane held for 30 cycles after at least 100 words that end a
+       chunk), ``a_aligned_word_latest`` in the proof of ``make formal`` for
+       ``dv/formal/otl_lane`` and in every ``formal_otl_lane`` test
    * - Lane map and duplicate number
      - ``otl_deskew/map_lane_lost``, ``otl_deskew/map_duplicate``,
        ``otl/rx_duplicate_lane``, ``otl/rx_llm_insert_off`` (every lane on
@@ -917,12 +939,20 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        thresholds 31 and 48, zero skew while not aligned in every
        ``otl_deskew`` test), ``otl/alarm_high_skew_small`` (``LANE_SKEW``
        and thresholds from 6 to 46 lane words), ``otl/alarm_high_skew``
-       (known failure)
+       (one lane 40 and then 72 lane words behind, thresholds 10 lane words
+       either side of the skew, and the reset threshold of 63 with the skew
+       below it and then above it)
    * - Receive latency
      - every ``otl_deskew`` test (24 cycles), every receive test of
        ``tb_otl`` (40 cycles from the ports), ``otl/rx_lane_hold_short``
-       (a physical lane held for 18 cycles 12 times), ``otl/rx_lane_hold``
-       (known failure)
+       and ``otl/rx_lane_hold`` (the physical lane of a lane 20 lane words
+       behind held for 18 or 30 cycles, 12 times), ``otl/alarm_high_skew``
+       (a lane 40 and then 72 lane words behind), ``otl_deskew/lane_hold``
+       (the same 30-cycle holds at the reorder input),
+       ``otl_deskew/lagging_lane`` and ``otl_deskew/lagging_lane_far`` (one
+       lane 40 or 64 lane words behind all others, whose largest latency
+       must reach 19 cycles, so that a frame end waits on that lane),
+       ``otl_rx_lane/latency_hold``
    * - Transmit slot, response latency, missing and unexpected words
      - the slot assertion of ``tb_otl``, ``otl/tx_striping_latency_0``,
        ``otl/tx_striping_latency_63``, ``otl/tx_missing_word`` (five words
@@ -1039,12 +1069,21 @@ cycle or where a reading moves in steps.
      - the bounds of ``dv/system/tb/README.md``
      - The bank fill at the cut is not known.
 
-Three readings of the specification were chosen by the testbenches.
+Four readings of the specification were chosen by the testbenches.
 
-* ``tb_otl_rx_lane`` expects each decision a fixed number of cycles after
-  the lane word that decides it: 2 for the FAS check, 3 for the LLM and MFAS,
-  and 1 after the idle cycle that ends a stopped period. The specification
-  names the deciding word but not these delays.
+* ``tb_otl_rx_lane`` expects the status and error pulses of each decision a
+  fixed number of cycles after the cycle in which the deciding lane word is
+  at ``lane_rx``: 3 for the FAS check, 4 for the LLM and MFAS, and 2 after
+  the idle cycle that completes a stopped period. The specification names
+  the deciding word and gives the 3 cycles of a passed word, but not the
+  delays of the decisions.
+* The receive scoreboard of ``tb_otl`` takes no latency for the words that
+  leave while a test expects corruption, which lasts from an impairment
+  that feeds a position with other bits (a duplicate or stuck lane, a slip,
+  the skew step of ``otl/alarm_high_skew``) to the next alignment loss.
+  Such words may be built from other bits than those sent, so the latency,
+  counted from the sent lane words, is not defined for them. Their data may
+  differ from the sent stream too.
 * ``tb_system`` reads the framer's dLOF count as starting with the stopped
   period that declares OOF, as the framer's reference model does, and it
   accepts both readings of a tick in the cycle of the edge that starts an
@@ -1057,38 +1096,11 @@ Three readings of the specification were chosen by the testbenches.
 OTL known gaps
 ~~~~~~~~~~~~~~
 
-Two tests fail and are listed in ``dv/tests/known_failures.txt``.
+No OTL test is listed in ``dv/tests/known_failures.txt``. The following
+checks are not made.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 40
-
-   * - test
-     - stimulus and expected result
-     - seen
-   * - ``otl/rx_lane_hold``
-     - One lane 20 lane words behind. Its physical lane holds its words for
-       30 cycles, 12 times, right after the lane completes a chunk, and then
-       catches up. Every word must leave under 40 cycles after its lane words.
-     - A word waits for the next valid word of that physical lane and leaves
-       40 cycles after its lane words, and the test stops there. With the
-       bound lifted by the debug plusarg ``+latency_bound``, the latency
-       reaches 49 cycles. ``otl/rx_lane_hold_short`` (18 cycles, the stated
-       gap difference) passes.
-   * - ``otl/alarm_high_skew``
-     - One lane 40 lane words behind, random gaps. The test then checks
-       ``LANE_SKEW``, high skew at thresholds 10 lane words either side of
-       40 and 72 lane words, and high skew at the reset threshold of 63.
-     - Soon after alignment a word leaves 40 cycles after its lane words,
-       and the test stops before its skew checks. With the bound lifted by
-       ``+latency_bound``, the rest of the test passes and the latency
-       reaches 65 cycles. ``otl/alarm_high_skew_small`` (16 and 36 lane
-       words) passes.
-
-The following checks are not made.
-
-* High skew at the reset threshold of 63 lane words, and ``LANE_SKEW`` at the
-  top level above 36 lane words, because ``otl/alarm_high_skew`` stops first.
+* The latency of the words that leave while corruption is expected is not
+  checked (see `OTL tolerances and readings`_).
 * The capacity points (80 and 87 lane words at the start row, 110 and 132
   added while aligned) are tested with no gap difference between the
   physical lanes. Skews of 81 to 86 lane words at the start row, where the
