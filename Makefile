@@ -18,7 +18,8 @@ cfg_smpm_tcm := BDO_CFG_SMPM_TCM
 cfg_smpm := BDO_CFG_SMPM
 
 # Units whose mutants run with make test
-CI_MUTANT_UNITS := line_rx scrambler rx_client trail_engine oh_channels tx ram_arb regs
+CI_MUTANT_UNITS := line_rx scrambler rx_client trail_engine oh_channels tx ram_arb regs \
+  otl_rx_timer otl_rx_lane otl_rx_reorder otl_rx_deskew otl_tx otl_regs
 UNITS ?= $(CI_MUTANT_UNITS)
 
 .PHONY: all lint elab test coverage synth breakdown pnr netlist-sim mutants model clean

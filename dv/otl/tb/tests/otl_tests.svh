@@ -20,6 +20,7 @@
 `include "tests/tx_interface_errors.svh"
 `include "tests/tx_loopback.svh"
 `include "tests/alarm_registry.svh"
+`include "tests/mut_otl_tests.svh"
 
 // A test name selects its class, and variants of one class differ by suffix
 `define BDO_OTL_TEST(CLASS) begin CLASS test = new(name, vif, cfg); return test; end
@@ -45,6 +46,7 @@ function automatic bdo_otl_test_base create_test(input string name,
     "tx_missing_word", "tx_unexpected_word", "tx_sof_early", "tx_sof_late":
     `BDO_OTL_TEST(tx_interface_errors)
     "tx_loopback", "tx_loopback_no_restore": `BDO_OTL_TEST(tx_loopback)
+    "mut_counter_carry": `BDO_OTL_TEST(mut_counter_carry)
     default: return create_alarm_test(name, vif, cfg);
   endcase
 endfunction
