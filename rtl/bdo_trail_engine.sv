@@ -684,7 +684,7 @@ module bdo_trail_engine
       if (slot.overhead && (served[trail_now] != 2'd3)) begin
         served[trail_now] <= served[trail_now] + 2'd1;
       end
-      if (!slot.overhead) begin
+      if (!slot.overhead || !slot.accept) begin
         pass_seen <= 1'b1;
       end
     end
@@ -714,11 +714,14 @@ module bdo_trail_engine
     end
   end
 
-  // Between two SM overhead slots every other present trail has exactly one
-  // overhead slot, or at most one if an overhead-free slot ran in between.
+  // Between two SM overhead slots in frame and multiframe every other present
+  // trail has exactly one overhead slot, or at most one if a slot without
+  // overhead or out of multiframe ran in between. Rows lost with the frame
+  // alignment leave their trails unserved, and no pass covers them unless a
+  // strobe is pending.
   for (genvar t = 1; t < NUM_TRAILS; t++) begin : g_served
     assert property (@(posedge clk) disable iff (!rst_n)
-        start_sm_overhead && sm_seen && !pass_seen |-> served[t] == 2'd1)
+        start_sm_overhead && slot.accept && sm_seen && !pass_seen |-> served[t] == 2'd1)
     else $error("trail %0d not served exactly once in a frame", t);
 
     assert property (@(posedge clk) disable iff (!rst_n)
