@@ -708,8 +708,11 @@ of the transmit side is sent at position ``l mod 5`` of physical lane
   aligned, in order and at most one per cycle.
 * Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
   word must come back on ``otu_tx`` exactly ``TX_LATENCY`` cycles later.
-  ``lane_tx`` follows each slot after a fixed number of cycles (see
-  :doc:`specification`).
+  ``lane_tx`` is valid exactly ``TX_LATENCY`` + 3 cycles after its slot.
+* A new ``TX_LATENCY`` is taken only in a cycle in which no earlier slot
+  still awaits its word, so with slots running it waits for a gap of at least
+  the old latency. Software changes it with the slots stopped, together with
+  the framer's client latency and the FEC encoder's delay that it must equal.
 * ``one_second`` is sampled in each cycle and should be a one-cycle pulse. It
   latches the lane error counters (`OTL error counters`_).
 * ``irq`` is a registered level, the OR of all sticky bits ANDed with their

@@ -1,13 +1,19 @@
 # Beidaihe-OTN
 
-Beidaihe-OTN is an OTU4 framer and ODU4 overhead processor for both
-directions of one client port, on a 320-bit word and one core clock of
-2.5 ns. It is written in SystemVerilog for the ASAP7 flow.
+Beidaihe-OTN holds two blocks for one client port of a 100G muxponder, both in
+SystemVerilog on one core clock of 2.5 ns and written for the ASAP7 flow:
 
-This is release 1.0. It has every feature listed below, meets the area
-target, and passes `make pnr` on ASAP7 with the default build placed and
-routed whole. The known issues at the end are limitations, not data
-corruption or hangs.
+- `bdo_top`, an OTU4 framer and ODU4 overhead processor for both directions
+  on a 320-bit word. Release 1.0 of the framer passed `make pnr`; the RTL has
+  changed since by the two fixes listed under its results.
+- `bdo_otl_top`, an OTL4.4 multilane receiver and transmitter that carries
+  the OTU4 over 20 logical lanes on four physical lanes. It runs at its top
+  level with the tests below and has not been laid out yet.
+
+Each block has its own package, configuration struct, register block and C
+header. They share the reset synchronizer, clock-gate and RAM wrappers.
+
+## OTU4 framer (`bdo_top`)
 
 ```
              +------------------------------- bdo_top ----------------------------------+
@@ -29,14 +35,15 @@ corruption or hangs.
              +--------------------------------------------------------------------------+
 ```
 
-## Features
+Features:
 
 - Frame alignment at all 40 byte offsets of an 80-byte window, OOF/IF with
   confirmation one frame later, dLOF and dLOM integrating timers counted in
   frames, multiframe alignment, one 40-way rotation and a parallel
   frame-synchronous descrambler. A stopped line runs into OOF and dLOF.
 - One BIP-8 tree per direction, a one-row overhead buffer and a service-slot
-  sequencer with one-second latching on one frame for every trail.
+  sequencer with one-second latching on one frame for every trail. A line
+  that stops and resumes in mid-frame costs no trail its frame.
 - One time-shared trail pipeline for SM, PM and TCM1-6: BIP-8 and BEI/BIAE
   counts, BDI, IAE and BIAE persistence, STAT acceptance (LCK, OCI, AIS, LTC,
   TCM IAE), TTI capture and acceptance in two RAM banks with masked dTIM, and
@@ -48,7 +55,8 @@ corruption or hangs.
   ready/valid byte streams.
 - Defect correlation, ODU-AIS and TCM removal toward the client, client signal
   fail, and backward BDI, BEI and BIAE sent once per report.
-- Transmit pipeline with a fixed latency under any slot pattern, maintenance
+- Transmit pipeline with a fixed latency under any slot pattern, a new client
+  latency taken within one frame and shown in `TX_STATUS`, maintenance
   signals, overhead insertion for terminated levels, channel insertion with
   enables, FEC area zeroed or passed, and scrambling.
 - APB4 register block with sticky, mask and summary registers, an interrupt,
@@ -56,12 +64,53 @@ corruption or hangs.
 - Three builds from one configuration struct: default (TCM1-6, FTFL, APS,
   GCC), SM/PM with TCM1-6, and SM/PM only.
 
+## OTL4.4 multilane block (`bdo_otl_top`)
+
+```
+              +------------------------------ bdo_otl_top -----------------------------+
+ lane_rx[4] ->| bdo_otl_rx_lane x20 ----> bdo_otl_rx_reorder ----> bdo_otl_rx_deskew  |--> otu_rx
+              |  5:1 demultiplex, FAS      20 x 20 crossbar,        ten 64x64 banks,   |
+              |  at 16 bit offsets,        chunk gathering and      start rule, read   |
+              |  OOF/LOF, OOR/LOR,         one hold register        pacing, OOL/LOL,   |
+              |  OOLLM, OOMFAS, LLM                                 skew, OA2 restore  |
+              |  flywheel           bdo_otl_rx_timer: frame period, stopped lanes     |
+ lane_tx_slot>| bdo_otl_tx: slot relay, response tokens, LLM insertion, two block     |--> otu_tx_slot
+ lane_tx    <-|             rows, lane rotation, bit multiplexing onto four lanes     |<-- otu_tx
+ apb       <->| bdo_otl_regs: APB4, status, sticky/mask/irq, error counters in RAM    |--> irq
+              +------------------------------------------------------------------------+
+```
+
+Features:
+
+- Receive: fixed 5:1 bit demultiplexing of each 80-bit physical lane word,
+  lane FAS search at all 16 bit offsets with confirmation one lane frame
+  later, lane FAS, LLM and MFAS errors, and the OTLk.n alarms OOF, LOF, OOR,
+  LOR, OOLLM and OOMFAS per receive position. A stopped physical lane counts
+  as lane frames with everything wrong. Lane numbers are accepted from the
+  LLM, and an LLM flywheel tags every lane word with its block index.
+- Reorder and deskew: any logical lane at any position and bit offset, a
+  20 x 20 crossbar, chunks of 8 bytes in ten register-file banks, 128 lane
+  bytes of usable skew with 32 lane bytes of gap difference between physical
+  lanes, a start rule that releases no word of a frame it cannot finish, OOL,
+  LOL, per-lane skew and high skew, in-order words with `sof` and OA2
+  restored or the LLM passed.
+- Transmit: the slot passed on to the FEC encoder, the word taken back a
+  configured latency later with missing, unexpected and misplaced-`sof`
+  errors, LLM insertion, striping over the 20 lanes in two block rows of
+  buffer, and lockstep bit multiplexing onto four physical lanes.
+- APB4 registers with per-position status, skew and latched error counters
+  (two 64x20 RAM macros), sticky bits and masks for every alarm, one
+  interrupt, and a C header (`include/bdo_otl_regs.h`).
+
 ## Documents
 
-- `doc/specification.rst`: the rules the RTL and the reference model follow.
-- `doc/interface.rst`: ports, reset, register map, RAM window and the outcome
-  of colliding requests.
-- `doc/design_review.rst`: review findings and the tests that cover them.
+- `doc/specification.rst`: the rules the RTL and the reference models follow,
+  framer first and the OTL4.4 block after it.
+- `doc/interface.rst`: ports, reset, register maps, RAM window and the outcome
+  of colliding requests of both blocks.
+- `doc/design_review.rst`: review findings of both plans and the tests that
+  cover them.
+- `doc/test_plan.rst`: testbenches, tests, proofs and coverage of both blocks.
 
 ## Running
 
@@ -72,63 +121,71 @@ the data of those tests.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each of the three builds |
+| `make lint` | Verilator `-Wall` and slang on the three framer builds and the OTL block |
 | `make elab` | Yosys reads each build and fails on latches, loops and bad drivers |
-| `make formal` | SymbiYosys proofs of the aligner, the slot service and the RAM arbiter |
-| `make test` | unit testbenches (line receiver, trail engine, scrambler), the formal harnesses in Verilator, the top-level testbench on `dv/tests/top.list`, and the mutants of the units named in `CI_MUTANT_UNITS` |
+| `make formal` | SymbiYosys proofs of the framer's aligner, slot service and RAM arbiter, and of the OTL lane's in-frame rule and the deskew's chunk order |
+| `make test` | unit testbenches, the formal harnesses in Verilator, the framer testbench on `dv/tests/top.list`, the OTL testbench on `dv/tests/otl.list`, the system testbench on `dv/tests/system.list`, and the mutants of the units named in `CI_MUTANT_UNITS` |
 | `make coverage` | line, branch and cover-point coverage of every test, failing below 90% or on a cover point neither hit nor excluded |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
-| `make synth` | OpenROAD flow synthesis on ASAP7 for the three builds, with area and pre-placement timing |
-| `make breakdown` | the two SM/PM builds synthesized with the hierarchy kept, for per-module areas |
-| `make pnr` | placement and routing of the default build, whole, with the figures read by `syn/pnr_report.py` (outside CI) |
-| `make netlist-sim` | the default build's netlist from `make synth` in Icarus, from an all-X start, in loopback (outside CI) |
+| `make model` | the Rumur model of the OTL deskew (`dv/murphi`, Debian package rumur, outside CI) |
+| `make synth` | OpenROAD flow synthesis on ASAP7 of the three framer builds and the OTL block, with area and pre-placement timing |
+| `make breakdown` | the two SM/PM builds and the OTL block synthesized with the hierarchy kept, for per-module areas |
+| `make pnr` | placement and routing of the default framer build, whole, with the figures read by `syn/pnr_report.py` (outside CI) |
+| `make netlist-sim` | the default framer build's netlist from `make synth` in Icarus, from an all-X start, in loopback (outside CI) |
 
 Simulation uses Verilator 5.052 and Icarus Verilog 13. Synthesis and layout
 use the OpenROAD flow named by `FLOW_HOME`. A test that fails because of the
 design stays in its list and is named in `dv/tests/known_failures.txt` with
 its reason.
 
-## Results
+## Results of the framer
 
 | figure | value | measured by |
 |---|---|---|
 | receive latency, line word to client word | 6 cycles at all 40 offsets | `make test` (rx_align_offsets) |
 | transmit latency, slot to line_tx | L + 3 cycles | `make test` (tx_latency_*) |
-| total cell area, default build | 6,110.7 um2 (5,189.4 standard cells, 921.4 macros) | `make synth` |
-| total cell area, SM/PM with TCM1-6 | 5,089.4 um2 (4,273.4 standard cells, 816.0 macros) | `make synth` |
-| total cell area, SM/PM only | 4,450.5 um2 (4,090.9 standard cells, 359.6 macros) | `make synth` |
-| TCM1-6 area ratio in total cell area, target at most 1.15 | 1.144, met | `make synth` |
-| TCM1-6 area ratio in standard-cell area | 1.045 (reported beside the target, not instead of it) | `make synth` |
-| worst setup slack at 2.5 ns, slow corner, before placement | +1,128.9 ps (default build); the released-reset data paths +1,681.4 ps | `make synth` |
-| line coverage of rtl/, exclusions in dv/coverage/ | 99.7% (1,801 of 1,807) | `make coverage` |
-| branch coverage of rtl/ | 99.8% (657 of 658) | `make coverage` |
-| cover points hit | 185 of 185, none excluded | `make coverage` |
+| total cell area, default build | 6,144.6 um2 (5,223.3 standard cells, 921.4 macros) | `make synth` |
+| total cell area, SM/PM with TCM1-6 | 5,126.4 um2 (4,310.4 standard cells, 816.0 macros) | `make synth` |
+| total cell area, SM/PM only | 4,508.4 um2 (4,148.9 standard cells, 359.6 macros) | `make synth` |
+| TCM1-6 area ratio in total cell area, target at most 1.15 | 1.137, met | `make synth` |
+| TCM1-6 area ratio in standard-cell area | 1.039 (reported beside the target, not instead of it) | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, before placement | +1,207.8 ps (default build), +1,231.8 ps and +1,334.8 ps (the SM/PM builds); the released-reset data paths +1,677.9 ps (default) | `make synth` |
+| line coverage of rtl/, both blocks, exclusions in dv/coverage/ | 99.0% (2,798 of 2,826) | `make coverage` |
+| branch coverage of rtl/, both blocks | 99.6% (1,043 of 1,047) | `make coverage` |
+| cover points hit | 188 of 188, none excluded | `make coverage` |
 | mutants (deliberate test bugs), 30 rows, half in control logic | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason (M027) | `make mutants` |
-| layout of the default build, placed and routed whole | 40,610 standard cells, 39,437 nets routed, 0 unrouted, 0 router DRC violations | `make pnr` |
-| worst setup and hold slack at 2.5 ns, slow corner (WC), after routing | +910.9 ps and +62.3 ps | `make pnr` |
-| worst setup and hold slack at 2.5 ns, fast corner (BC), after routing | +1,431.4 ps and +12.5 ps | `make pnr` |
-| total cell area of the default build after layout | 6,429.3 um2 (5,507.9 standard cells), 42.2% utilization | `make pnr` |
-| layout run time and peak memory on 8 cores | 117 minutes, 16.0 GB | `make pnr` |
-| netlist simulation of the default build, loopback from an all-X start | passes (30 transmit frames, every control output known from reset exit) | `make netlist-sim` |
+| layout of the default build of release 1.0, placed and routed whole | 40,610 standard cells, 39,437 nets routed, 0 unrouted, 0 router DRC violations | `make pnr` |
+| worst setup and hold slack at 2.5 ns of release 1.0, slow corner (WC), after routing | +910.9 ps and +62.3 ps | `make pnr` |
+| worst setup and hold slack at 2.5 ns of release 1.0, fast corner (BC), after routing | +1,431.4 ps and +12.5 ps | `make pnr` |
+| total cell area of the default build of release 1.0 after layout | 6,429.3 um2 (5,507.9 standard cells), 42.2% utilization | `make pnr` |
+| layout run time and peak memory on 8 cores, release 1.0 | 117 minutes, 16.0 GB | `make pnr` |
+| netlist simulation of the default build of release 1.0, loopback from an all-X start | passes (30 transmit frames, every control output known from reset exit) | `make netlist-sim` |
 
-The layout run takes the synthesis config and SDC, with separate minimum and
-maximum delays on every port, counted from the clock as it reaches the
-registers. The slack figures include the recovery and removal checks of the
-asynchronous resets after clock-tree synthesis. The only timing exception is
-the false path from the `rst_n` port, whose release is timed from the reset
-synchronizer onward. The fast-corner hold margin is the smallest figure. Its
-worst path ends at a register-file macro, whose clock pin sees more clock
-delay than the flops that launch into it.
+The layout and netlist-simulation figures belong to release 1.0. Since then
+two framer fixes changed the RTL: a mid-frame line stop no longer costs the
+later rows' trails their frame (a pass runs only for a pending one-second
+strobe, and no pass starts a new frame), and a new client latency is taken at
+the next request of word 0 of row 1 at the latest. Their synthesis figures
+are above. `make pnr` and `make netlist-sim` have not been run again on them.
+
+The release 1.0 layout took the synthesis config and SDC, with separate
+minimum and maximum delays on every port, counted from the clock as it
+reaches the registers. The slack figures include the recovery and removal
+checks of the asynchronous resets after clock-tree synthesis. The only timing
+exception is the false path from the `rst_n` port, whose release is timed from
+the reset synchronizer onward. The fast-corner hold margin was the smallest
+figure. Its worst path ends at a register-file macro, whose clock pin sees
+more clock delay than the flops that launch into it.
 
 The area target is met by a small margin. Changes of a few cells move the
 flat synthesis by about 20 um2 in either direction, which is about 0.005 of
 the ratio.
 
-The TCM1-6 increment over the SM/PM-only build is measured per step below.
-The first column is the first synthesis (hierarchical run of the same flow,
-module sums). The rework kept in flops only the per-level bits that logic
-outside the level's slot reads every cycle, and moved the rest into rows of
-the counter RAM.
+The TCM1-6 increment over the SM/PM-only build, measured per step at release
+1.0, is below. The first column is the first synthesis (hierarchical run of
+the same flow, module sums). The rework kept in flops only the per-level bits
+that logic outside the level's slot reads every cycle, and moved the rest into
+rows of the counter RAM.
 
 | part | first synthesis (um2) | after the rework (um2) |
 |---|---|---|
@@ -143,45 +200,69 @@ the counter RAM.
 
 The standard-cell figures of the second column are the module areas that
 `make breakdown` reports (the same flow and config as `make synth`, with the
-hierarchy kept), taken as the difference between the two SM/PM builds. The four steps (state in the counter RAM, sticky
-and masks in RAM, register-file macros, transmitter and consequent actions)
-were built side by side, so each row shows its step's effect on the final
-design rather than a figure taken after each step in turn. The flat
-synthesis increment is 638.9 um2.
+hierarchy kept), taken as the difference between the two SM/PM builds. The
+four steps (state in the counter RAM, sticky and masks in RAM, register-file
+macros, transmitter and consequent actions) were built side by side, so each
+row shows its step's effect on the final design rather than a figure taken
+after each step in turn.
+
+## Results of the OTL4.4 block
+
+| figure | value | measured by |
+|---|---|---|
+| lane words taken | every word in its cycle, each physical lane gapped on its own (random, clustered, back-to-back, mixed) up to 100 ppm fast | `make test` (otl/rx_ppm_*) |
+| skew between logical lanes, target at least 126 lane bytes (180 ns) | the exact stream word for word with 126 to 128 lane bytes of skew, each lane in turn leading or lagging, random lane maps, bit offsets and gaps; 160 lane bytes from reset and 220 after a step while aligned in the capacity tests | `make test` (otl/rx_skew_sweep, otl/rx_skew_inside, otl/rx_skew_step_inside) |
+| skew beyond the capacity | no word, one alignment loss event and LOL, held for 60 frames | `make test` (otl/rx_skew_beyond, otl/rx_skew_step_beyond) |
+| receive latency, from the cycle in which the word and every earlier word have all their lane words, target under 40 cycles | 8 to 25 cycles over every word of the otl/rx_* and otl/alarm_* tests | `make test` (every otl/rx_* test checks each word) |
+| transmit latency, lane_tx_slot to lane_tx | `TX_LATENCY` + 3 cycles under every slot pattern | `make test` (otl/tx_striping_*, otl/tx_latency_sweep) |
+| alarms and error counters | every lane and block alarm edge in the model's lane frame or frame period, every latched count equal to the model's | `make test` (otl/alarm_*) |
+| framer transmit, FEC model, OTL transmit, skew, OTL receive, framer receive | zero errors and no defect in both blocks; a lane cut takes the framer into dLOF and this block into LOL in the predicted frames, and both recover | `make test` (system/*) |
+| proofs at a small size | a lane never declares IF without its two good FAS (lane frame of 16 words, k-induction of length 4); no chunk is read before it is written or after it is overwritten, and every finished chunk is written within four cycles (3 block rows a frame, 2 blocks a lane, k-induction of depth 4) | `make formal` |
+| deskew model | no read before write or after overwrite, frame order, no loss within the capacity; 5,740 states at 3 lanes, 4 blocks a lane | `make model` |
+| total cell area | 16,463.6 um2 (14,003.6 standard cells, 2,460.0 macros) | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, before placement | +1,134.7 ps; the released-reset data paths +1,664.0 ps | `make synth` |
+| area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,994.4 um2; reorder 3,864.8; deskew 1,622.1 and ten 64x64 banks 2,293.2; transmitter 3,621.7; registers 620.8 with the two 64x20 counter macros; frame timer 92.3 | `make breakdown` |
+| line and branch coverage of the OTL units | rx_lane 100% and 100%, rx_timer 100% and 100%, rx_reorder 100% and 100%, rx_deskew 91.7% and 98.8%, tx 100% and 100%, regs 99.3% and 97.8% | `make coverage` |
+| mutants (deliberate test bugs), 30 rows across the OTL units, half in control logic | 27 killed, 1 proved equivalent with eqy (M052), 2 waived with their reasons (M046, M059) | `make mutants` |
+
+The coverage figures come from the last `.ci/run` before one testbench
+assertion of the framer's trail engine was corrected. In that run
+`system/system_lane_cut` stopped on the assertion and its data is not counted.
+
+The reorder's area is the 20 x 20 crossbar of lane words with their tags and
+the gather and hold flops of every lane. The transmitter's is its two block
+rows of buffer (5,120 flops behind clock gates). The requirements set no area
+target for the OTL block.
 
 ## Known issues
 
-- When the line stops in mid-frame for more than 1,024 cycles while the
-  receiver stays in frame, the sequencer runs a pass of every trail in the
-  gap, and the pass starts a new frame for it. The trails of the rows that
-  arrive after the line resumes are then left out of their groups for that
-  frame: their BIP-8 and BEI counts of that frame are not added, their BDI,
-  IAE, BIAE and STAT are not sampled, and their TTI index is skipped, so the
-  multiframe counts as incomplete. The pass runs with or without a pending
-  one-second strobe. The specification states the rule as a limitation, and
-  `rx_stop_periods_2` to `_4` and `review_pass_row3_counts` check it against
-  the model. Running no pass when no strobe is pending would remove the common
-  case, but it changes the RTL after the layout run, so it is left for a later
-  release.
-- A new client response latency written to `TX_CTRL` is taken only after
-  L + 1 cycles without a transmit slot, so under a steady gapped slot pattern
-  it waits for the line to stop. No status bit shows the latency in use.
-  `doc/interface.rst` states the rule, and no test checks it.
+Framer:
+
+- A lower client latency written while `line_tx` carries words drops up to
+  the old L minus the new L words requested last before the take point,
+  because `line_tx` carries one word per cycle. The frame that ends there is
+  short on the line, and the far end can lose frame alignment. Stopping the
+  slots for the old L cycles before the write avoids the loss, as
+  `doc/interface.rst` states. A higher latency never loses a word.
+- A trail switched off while the line is stopped, with no one-second strobe
+  pending, is reset only at its next slot after the line resumes, because no
+  slot runs in the stop.
 - A counter read during a one-second latch with the line stopped holds APB
-  for up to 1,104 cycles, as `doc/interface.rst` states. The testbench holds
+  for up to 1,136 cycles, as `doc/interface.rst` states. The testbench holds
   such a read only to 12 cycles after the latch ends, not to that figure.
 - Testbench tolerances: client signal fail is not compared on the words in
   flight at a trail mode write, because the model takes the new mode a cycle
   or two after the block, and `tx_biae_take` accepts either order when a
-  backward report and a transmit take fall in overlapping windows. The 2 s
-  line stop of design review case R5 is simulated as a stop of a few
-  thousand cycles.
+  backward report and a transmit take fall in overlapping windows. A pass may
+  start one cycle either side of the model's cycle, and a test fails rather
+  than decide when the latch timer runs out within 81 cycles of a latching
+  frame's row-3 capture, which the model cannot order. The 2 s line stop of
+  design review case R5 is simulated as a stop of a few thousand cycles. No
+  test writes a trail mode during a stopped line.
 - The cover run of the slot-service proof (`make formal`) reaches a latching
-  no-frame pass and a row-3 group during it only from the state after a fixed
-  1,026-cycle prefix simulated from reset, because the pass needs 1,024 idle
-  cycles. A group captured just after a pass is shown by simulation sweeps of
-  the harness (`formal_service/pass_row*`, `tail_row*`, `random_line`), not by
-  a cover.
+  pass, and a group captured after it, only from the state after a fixed
+  1,026-cycle prefix simulated from reset, because a pass needs 1,024 idle
+  cycles.
 - The 32-bit FEC counters reach saturation only from a testbench deposit close
   to the limit (`chan_counter_saturation`). The 25-bit trail counters reach
   saturation only in the trail-engine unit testbench, by preloading the
@@ -195,3 +276,42 @@ synthesis increment is 638.9 um2.
   with their RTL, so they share its reading of the specification. The
   top-level testbench, its model and the scrambler testbench were written
   separately.
+
+Both blocks:
+
+- `.ci/run` takes close to an hour on an 8-core machine, against the aim of
+  half an hour. The mutants take the longest: the eqy proof of M052 alone
+  runs about 20 minutes, because the transmit buffer splits into thousands of
+  partitions.
+
+OTL4.4 block:
+
+- The block has not been placed and routed, and its netlist has not been
+  simulated. Its synthesis figures above are before placement.
+- A new `TX_LATENCY` is taken only in a cycle with no word in flight, as the
+  framer's client latency was before its fix, so it waits for the slots to
+  stop. The latency is the sum of the framer's transmit latency and the FEC
+  encoder's delay, which change together only with the line stopped.
+- `LANE_SKEW` moves in steps of four lane words (one chunk), so high skew can
+  rise up to four lane words before the skew seen at the ports passes the
+  threshold. The testbenches compare the skew only to that step.
+- `FRAME_CTRL` accepts a period of 0, which the lane timer counts as 1,024
+  cycles.
+- The deskew's receive latency share of 24 cycles is argued in the
+  specification and seen in simulation (at most 22), not proved. The 110-word
+  overflow point once aligned was measured with shared and back-to-back gaps
+  only. Two word jumps inside one chunk that restore the word order are not
+  detected.
+- Testbench limits: the transmit lane words from a misplaced `sof` to the next
+  full block row are not compared with the all-zero rule; the OTL testbench
+  measures the `lane_tx` latency once per reset, so a test that changes
+  `TX_LATENCY` later keeps it fixed; no word latency is checked while the
+  testbench expects corrupted data; only the default configuration is
+  simulated; the error counters are not driven to saturation in the
+  top-level tests; the lane gap difference of the specification is read as the
+  lag between lanes at any moment.
+- The lane and deskew unit testbenches were written together with their RTL.
+  The OTL, system and alarm testbenches and their models were written
+  separately from the specification.
+- The OTL block has no cover points in `dv/coverage/cover_points.txt`; its
+  coverage is measured by lines and branches only.
