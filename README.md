@@ -310,6 +310,11 @@ OTL4.4 block:
   simulated; the error counters are not driven to saturation in the
   top-level tests; the lane gap difference of the specification is read as the
   lag between lanes at any moment.
+- The alarm model marks a counter latch inexact only by looking back at its
+  decisions, so a latch one cycle before a stopped-lane error would count that
+  error differently from the block; `otl/mut_counter_carry` places its strobes
+  around that case, and no other test compares such a latch. The lane unit
+  testbench does not fail on a missing first period tick.
 - The lane and deskew unit testbenches were written together with their RTL.
   The OTL, system and alarm testbenches and their models were written
   separately from the specification.
