@@ -1,18 +1,25 @@
+=============
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan. They worked concrete cases through it and
-reported the faults they could show, R1 to R8 below. The plan was fixed before
-the RTL was written. The table also keeps cases S1 to S6, further faults of
-the plan with their fixes, and the area rework had a review of its own (A1 to
-A3).
+Each plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show, and the plan was fixed before the RTL was written.
+Later work that changed the architecture was reviewed in the same way.
 
 Each row gives the failing case, its severity, the fix or the reason for none,
-and the test or run that covers it. A top-level test is named as in
-``dv/tests/top.list`` with its builds, a unit or harness test as
-``unit/name`` from its ``tests.list``, and a run by its make target. Where the
-test is narrower than the case, the row says so.
+and the test or run that covers it. Where the test is narrower than the case,
+the row says so.
+
+*************************
+OTU4 framer (``bdo_top``)
+*************************
+
+The framer's plan was reviewed first, with the faults R1 to R8. The table
+also keeps cases S1 to S6, further faults of the plan with their fixes, and
+the area rework had a review of its own (A1 to A3). A top-level test is named
+as in ``dv/tests/top.list`` with its builds, a unit or harness test as
+``unit/name`` from its ``tests.list``, and a run by its make target.
 
 First review
 ------------
@@ -50,10 +57,11 @@ First review
      - dTIM follows the accepted TTI. At a bank swap it takes the accepted
        multiframe's received mismatch, and at every other multiframe end the
        accepted-versus-expected mismatch.
-     - ``trail_tim_single_error`` and ``trail_tim_slip`` (default, TIM action
-       on every level): no dTIM, and the transmitted BDI compared with the
-       model. ``trail_tti_change`` (default): a change at index 20 gives dTIM
-       in the model's frame. Unit tests ``trail_engine/tti_sapi_error``,
+     - ``trail_tim_single_error`` (default, SM/PM with TCM1-6) and
+       ``trail_tim_slip`` (default, SM/PM only), with the TIM action on every
+       level: no dTIM, and the transmitted BDI compared with the model.
+       ``trail_tti_change`` (three builds): a change at index 20 gives dTIM in
+       the model's frame. Unit tests ``trail_engine/tti_sapi_error``,
        ``trail_engine/tti_slip`` and ``trail_engine/tti_change``.
    * - R3
      - medium
@@ -62,9 +70,9 @@ First review
        then Y again.
      - A just-swapped bit makes the first multiframe after a swap compare
        against the accepted bank.
-     - ``trail_tti_yyyxy`` (default): exactly one acceptance. Unit test
-       ``trail_engine/tti_flap`` starts with X accepted, so the received bank
-       holds X from two versions back as in the case.
+     - ``trail_tti_yyyxy`` (default, SM/PM only): exactly one acceptance.
+       Unit test ``trail_engine/tti_flap`` starts with X accepted, so the
+       received bank holds X from two versions back as in the case.
    * - R4
      - high
      - Transmit stages advanced only on line_tx_slot, so latency varied with
@@ -73,10 +81,11 @@ First review
      - Both directions are per-cycle pipelines with valid tokens. Only the
        frame counters and the receive window register advance on slot or
        valid.
-     - ``tx_latency_0``, ``tx_latency_4``, ``tx_latency_15`` (default) and
-       ``tx_latency_9`` (SM/PM only) under random, clustered and back-to-back
-       slots. ``rx_align_offsets`` (three builds), ``rx_ppm_fast_random``,
-       ``rx_ppm_fast_clustered`` and ``rx_ppm_fast_back_to_back``. The
+     - ``tx_latency_0`` and ``tx_latency_4`` (default), ``tx_latency_15``
+       (default, SM/PM with TCM1-6) and ``tx_latency_9`` (SM/PM only) under
+       random, clustered and back-to-back slots. ``rx_align_offsets`` (three
+       builds), ``rx_ppm_fast_random``, ``rx_ppm_fast_clustered`` and
+       ``rx_ppm_fast_back_to_back``. The
        testbench asserts both latencies in every top-level test. Unit tests
        ``line_rx/offsets``, ``line_rx/gaps_random``,
        ``line_rx/gaps_clustered`` and ``line_rx/gaps_back_to_back``.
@@ -87,21 +96,22 @@ First review
      - The strobe is held pending and sampled at the row-1 group, so every
        trail and the FEC counters latch on one frame. After 1,024 cycles
        without a group a pass without overhead runs.
-     - ``trail_latch_sweep`` (default): the strobe at every 16th cycle of a
-       frame and at every cycle near the frame boundary, with BIP errors, and
-       the latched counts compared each time. ``trail_latch_stopped``
-       (default): strobes during a stop of a few thousand cycles, not the 2 s
-       of the case. Unit test ``trail_engine/latch``, and the service proof
-       of ``make formal``.
+     - ``trail_latch_sweep`` (default, SM/PM with TCM1-6): the strobe at
+       every 16th cycle of a frame and at every cycle near the frame boundary,
+       with BIP errors, and the latched counts compared each time.
+       ``trail_latch_stopped`` (default, SM/PM only): strobes during a stop of
+       a few thousand cycles, not the 2 s of the case. Unit test
+       ``trail_engine/latch``, and the service proof of ``make formal``.
    * - R6
      - medium
      - aAIS was raised for dLOF or dLOM only when SM was terminated, so a fibre
        cut with SM in monitor or off sent noise to the client.
      - dLOF and dLOM raise aAIS in every SM mode. Only SM dTIM is gated by
        terminate mode and its action enable.
-     - ``chan_lof_modes`` and ``chan_lom_modes`` (default): SM off, monitor
-       and terminate, with ODU-AIS and signal fail checked on every client
-       frame between the defect edges.
+     - ``chan_lof_modes`` (default, SM/PM only) and ``chan_lom_modes``
+       (default, SM/PM with TCM1-6): SM off, monitor and terminate, with
+       ODU-AIS and signal fail checked on every client frame between the
+       defect edges.
    * - R7
      - high
      - Adding TCM1-6 was estimated at about 35% of the SM/PM-only area against
@@ -146,8 +156,8 @@ First review
        dLCK and took the pattern as payload. OCI and AIS failed the same way.
      - While a maintenance signal is selected, PM and PSI insertion are
        suppressed, and FTFL insertion too for LCK and OCI.
-     - ``tx_maint`` (default, SM/PM only): each signal decoded from
-       ``line_tx`` as the far end sees it, with PM terminated.
+     - ``tx_maint`` (three builds): each signal decoded from ``line_tx`` as
+       the far end sees it, with PM terminated.
    * - S3
      - medium
      - After a one-byte insertion the fifth FAS failure entered OOF and the
@@ -196,9 +206,19 @@ First review
        specified to descramble, compute or check parity, and scramble again,
        on both sides.
      - The ``line_tx`` monitor of every transmit test fails a frame without
-       ``sof`` or with ``sof`` out of place, and ``tx_fec_modes`` (default)
-       checks the FEC area in both modes. The neighbours themselves are
+       ``sof`` or with ``sof`` out of place, and ``tx_fec_modes`` (three
+       builds) checks the FEC area in both modes. The neighbours themselves are
        outside the block.
+
+The first reviewers also raised four points outside their faults.
+
+* The STAT clear rules are stated in :doc:`specification` and pinned by the
+  STAT-alternating tests ``trail_stat_alt`` and ``trail_engine/stat``.
+* The priority encoder of the FAS search is written as a tree.
+* The trail engine registers the row it reads and the popcount before the
+  saturating add.
+* The 2,570-frame LOF and LOM defaults are used only by their own directed
+  tests (see :doc:`test_plan`).
 
 Review of the area rework
 -------------------------
@@ -274,15 +294,9 @@ the requirements and the plan and its area-rework section.
        BIP errors from the first cycle after reset, and every defect edge,
        three latches and the sticky bits compared with the model.
 
-The first reviewers also raised four points outside their faults.
-
-* The STAT clear rules are stated in :doc:`specification` and pinned by the
-  STAT-alternating tests ``trail_stat_alt`` and ``trail_engine/stat``.
-* The priority encoder of the FAS search is written as a tree.
-* The trail engine registers the row it reads and the popcount before the
-  saturating add.
-* The 2,570-frame LOF and LOM defaults are used only by their own directed
-  tests (see :doc:`test_plan`).
+****************************************
+OTL4.4 multilane block (``bdo_otl_top``)
+****************************************
 
 Review of the OTL4.4 plan
 -------------------------

@@ -1,13 +1,21 @@
+======================
 Beidaihe-OTN interface
 ======================
 
-The block has one clock (``clk``), one asynchronous active-low reset
-(``rst_n``) and port groups that are packed structs. ``bdo_top`` takes each
-struct type as a type parameter, and the defaults are the types of
-``bdo_pkg``. Software sees the block through an APB4 slave with 32-bit data
-and a 16-bit byte address, and through one interrupt line. This note gives
-what can be observed at the ports and in the registers. The rules behind
-each status bit and counter are in :doc:`specification`.
+Beidaihe-OTN has two blocks, the OTU4 framer (``bdo_top``) and the OTL4.4
+multilane block (``bdo_otl_top``). Each has one clock (``clk``), one
+asynchronous active-low reset (``rst_n``) and port groups that are packed
+structs. Software sees each block through its own APB4 slave with 32-bit data
+and a 16-bit byte address, and through its own interrupt line. This note gives
+what can be observed at the ports and in the registers. The rules behind each
+status bit and counter are in :doc:`specification`.
+
+*************************
+OTU4 framer (``bdo_top``)
+*************************
+
+``bdo_top`` takes each struct type as a type parameter, and the defaults are
+the types of ``bdo_pkg``.
 
 Ports
 -----
@@ -74,10 +82,10 @@ Receive side:
 * ``line_rx`` has no backpressure and accepts any gap pattern. Every word with
   ``valid`` high is taken.
 * Every valid line word gives one client word on ``client_rx``, 6 cycles
-  later (``RX_LATENCY``), in all builds, at any alignment offset and in or
-  out of frame. The client word is the one that the line word completes. The
-  markers give its place in the receive frame and mean something only while
-  the receiver is in frame.
+  later, in all builds, at any alignment offset and in or out of frame. The
+  client word is the one that the line word completes. The markers give its
+  place in the receive frame and mean something only while the receiver is in
+  frame.
 * ODU-AIS and the removal of terminated TCM fields are taken at each client
   word 0 and hold for the whole frame (see :doc:`specification`).
 * ``client_rx.signal_fail`` rises in the cycle after ``SIGNAL_FAIL`` in
@@ -180,16 +188,20 @@ APB and interrupt:
 Builds
 ------
 
-The configuration struct ``bdo_cfg_t`` selects one of three builds. ``BUILD``
-reads the build back.
+The configuration struct ``bdo_cfg_t`` is the parameter ``CFG`` of
+``bdo_top``. Its fields are ``tcm_levels`` (TCM1 to TCMn are present),
+``ftfl``, ``aps`` and ``gcc``, and ``BUILD`` reads them back. The package
+defines the three builds below, which are the ones linted, simulated and
+synthesized. ``CFG`` defaults to the build that the macro ``BDO_BUILD``
+names, or to ``BDO_CFG_DEFAULT`` when the macro is not defined.
 
-=====================  =====================================  ==========
-build                  features                               ``BUILD``
-=====================  =====================================  ==========
-default                SM, PM, TCM1-6, FTFL, APS/PCC and GCC  0x00000076
-SM/PM with TCM1-6      SM, PM, TCM1-6                         0x00000006
-SM/PM only             SM and PM                              0x00000000
-=====================  =====================================  ==========
+=====================  ====================  =====================================  ==========
+build                  ``CFG``               features                               ``BUILD``
+=====================  ====================  =====================================  ==========
+default                ``BDO_CFG_DEFAULT``   SM, PM, TCM1-6, FTFL, APS/PCC and GCC  0x00000076
+SM/PM with TCM1-6      ``BDO_CFG_SMPM_TCM``  SM, PM, TCM1-6                         0x00000006
+SM/PM only             ``BDO_CFG_SMPM``      SM and PM                              0x00000000
+=====================  ====================  =====================================  ==========
 
 A removed feature keeps its ports. What the block then does is listed below.
 
@@ -260,10 +272,12 @@ Register map
 Offsets are byte addresses relative to the block base, and each register is
 32 bits wide at a word-aligned offset. ``paddr[1:0]`` is ignored. Writes use
 ``pstrb``, and a byte lane whose strobe is low is left unchanged. Bits not
-listed read as zero and ignore writes. The C header ``include/bdo_regs.h``
-gives all offsets, field masks and shifts below, and the reset values of the
-configuration and slot-held registers, named after the registers and fields
-of this note with the prefix ``BDO_``.
+listed read as zero and ignore writes. A write that completes without PSLVERR
+returns in ``prdata`` the value the register held before it, except that a
+slot-held register or the RAM window returns zero. The C header
+``include/bdo_regs.h`` gives all offsets, field masks and shifts below, and
+the reset values of the configuration and slot-held registers, named after
+the registers and fields of this note with the prefix ``BDO_``.
 
 The access types are these.
 
@@ -301,8 +315,8 @@ Identification
 ======  ======  ======  ===========  ==========================================
 offset  name    access  reset        fields
 ======  ======  ======  ===========  ==========================================
-0x0000  ID      RO      0xBD000100   BLOCK [31:16] = 0xBD00, MAJOR [15:8] = 1,
-                                     MINOR [7:0] = 0
+0x0000  ID      RO      0xBD000101   BLOCK [31:16] = 0xBD00, MAJOR [15:8] = 1,
+                                     MINOR [7:0] = 1
 0x0004  BUILD   RO      build        TCM_LEVELS [2:0], FTFL [4], APS [5],
                                      GCC [6]
 ======  ======  ======  ===========  ==========================================
@@ -659,19 +673,18 @@ the order is free and a testbench must accept either result.
   status value and its sticky bits are read in different transfers, and a
   change between them is kept by the sticky bit.
 
-OTL4.4 multilane block
-----------------------
+****************************************
+OTL4.4 multilane block (``bdo_otl_top``)
+****************************************
 
 ``bdo_otl_top`` has the same clock, reset and APB conventions as the framer.
 It carries one OTU4 between the four-lane gearbox and the RS FEC, and its
-rules are in the OTL part of :doc:`specification`. Its registers are a
-separate APB4 slave with 32-bit data and a 16-bit byte address, and it has its
-own interrupt line. The port groups are packed structs whose types are type
-parameters of ``bdo_otl_top``, and the defaults come from ``bdo_otl_pkg`` and
+rules are in the OTL part of :doc:`specification`. It takes each struct type
+as a type parameter, and the defaults come from ``bdo_otl_pkg`` and
 ``bdo_pkg``.
 
 OTL ports
-~~~~~~~~~
+---------
 
 ================================  ===  ====  ==========================================
 port and field                    dir  bits  meaning
@@ -720,12 +733,30 @@ of the transmit side is sent at position ``l mod 5`` of physical lane
   an enabled sticky bit, and it falls in the cycle after the PREADY of the
   write that clears the last enabled sticky bit or disables it.
 
-OTL reset
-~~~~~~~~~
+OTL builds
+----------
 
-The reset passes through the framer's synchronizer, and cycle 0 is defined as
-for the framer (`Reset`_). Until cycle 0 no input is taken, and the outputs
-are these.
+The configuration struct ``bdo_otl_cfg_t`` is the parameter ``CFG`` of
+``bdo_otl_top``. ``BDO_OTL_CFG_DEFAULT`` is its default and the only build
+that is simulated.
+
+======================  =======  ==============================================
+field                   default  meaning
+======================  =======  ==============================================
+``error_count_bits``    16       width of the lane error counters, 8 to 20
+``llm_restore``         1        reset value of ``RESTORE`` in ``LLM_CTRL``
+``llm_insert``          1        reset value of ``INSERT`` in ``LLM_CTRL``
+======================  =======  ==============================================
+
+A width outside 8 to 20 fails elaboration. ``BUILD`` reads the struct back
+(`OTL register map`_).
+
+OTL reset
+---------
+
+The reset passes through a two-stage synchronizer like the framer's, and
+cycle 0 is defined as for the framer (`Reset`_). Until cycle 0 no input is
+taken, and the outputs are these.
 
 =================  =======================================
 output             value in reset
@@ -753,7 +784,7 @@ after reset, and from cycle 1 ``LANE_STICKY`` of every position reads
 0x00000005 and ``BLOCK_STICKY`` reads 0x00000002.
 
 OTL register map
-~~~~~~~~~~~~~~~~
+----------------
 
 Offsets are byte addresses from the base of the OTL slave. Every register is
 32 bits wide at a word-aligned offset, and ``paddr[1:0]`` is ignored. Writes
@@ -761,7 +792,8 @@ use ``pstrb``, and a byte lane whose strobe is low is left unchanged. Bits not
 listed read as zero and ignore writes, and a write returns ``prdata`` zero.
 The access types RW, RO and W1C mean what they mean for the framer
 (`Register map`_). The C header ``include/bdo_otl_regs.h`` gives every
-offset, field mask and shift and the reset values, with the prefix
+offset, field mask and shift, and the reset values of the configuration
+registers, ``BLOCK_STATUS`` and ``LANE_STATUS``, with the prefix
 ``BDO_OTL_``.
 
 An access returns PSLVERR, with ``prdata`` zero and nothing written, when its
@@ -772,8 +804,8 @@ plus ``4p``, and the offsets of positions 20 to 31 are not in the map.
 =============  ============  ======  ==========  ============================================
 offset         name          access  reset       fields
 =============  ============  ======  ==========  ============================================
-0x0000         ID            RO      0xBD010100  BLOCK [31:16] = 0xBD01, MAJOR [15:8] = 1,
-                                                 MINOR [7:0] = 0
+0x0000         ID            RO      0xBD010101  BLOCK [31:16] = 0xBD01, MAJOR [15:8] = 1,
+                                                 MINOR [7:0] = 1
 0x0004         BUILD         RO      build       ERROR_COUNT_BITS [4:0], LLM_RESTORE [8],
                                                  LLM_INSERT [9]
 0x0100         FRAME_CTRL    RW      0x000001D3  PERIOD [9:0] = 467 cycles
@@ -803,16 +835,18 @@ offset         name          access  reset       fields
 0x0900 + 4p    MFAS_COUNT    RO      0           COUNT, MFAS errors of position p
 =============  ============  ======  ==========  ============================================
 
-``BUILD`` reads back the configuration struct ``bdo_otl_cfg_t``, which is
-0x00000310 for ``BDO_OTL_CFG_DEFAULT``. ``ERROR_COUNT_BITS`` is the width of
-the counters (8 to 20), and ``LLM_RESTORE`` and ``LLM_INSERT`` are the reset
-values of the two ``LLM_CTRL`` bits, both set in the default build.
+``BUILD`` reads back the configuration struct (`OTL builds`_), 0x00000310
+in the default build. ``ERROR_COUNT_BITS`` is the width of the counters, and
+``LLM_RESTORE`` and ``LLM_INSERT`` are the reset values of the two
+``LLM_CTRL`` bits.
 
 OTL configuration fields
-^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``PERIOD`` is the frame period in core cycles, which times every 3 ms
-  integration and the stopped-lane rule.
+  integration and the stopped-lane rule. It must not be written as 0. The
+  block then ticks every 1,024 cycles and counts a stopped lane only after
+  32,768 cycles without a word, not 20 periods.
 * ``LOF_PERIODS``, ``LOR_PERIODS`` and ``LOL_PERIODS`` are the integration
   counts of LOF, LOR and LOL in frame periods.
 * High skew is raised while the block is aligned and the skew of a lane is
@@ -828,7 +862,7 @@ decoded, the cycle before its PREADY. What each unit then does with a changed
 field mid-traffic is given in :doc:`specification`.
 
 OTL status fields
-^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~
 
 Status registers show their source in the cycle after the access phase
 starts, when the read is decoded.
@@ -845,7 +879,7 @@ starts, when the read is decoded.
   ``HIGH_SKEW`` the high-skew alarm.
 
 OTL sticky bits and interrupt
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A status bit sets its sticky bit on every change, in either direction. The
 previous values reset to zero, so a status bit that is high as reset ends sets
@@ -865,7 +899,7 @@ its sticky bit at the end of cycle 0. The transmit bits and
   in the cycle after its PREADY.
 
 OTL error counters
-~~~~~~~~~~~~~~~~~~
+------------------
 
 Each position has three counters, of its FAS, LLM and MFAS errors. They are
 ``ERROR_COUNT_BITS`` wide (16 in the default build) and saturate at all
@@ -896,7 +930,7 @@ latch can mix the two sets, which software can see from
 ``COUNTERS_LATCHED``.
 
 OTL APB wait bounds
-~~~~~~~~~~~~~~~~~~~
+-------------------
 
 A wait is a cycle with PREADY low, counted from the first access-phase cycle,
 as for the framer.

@@ -1,20 +1,30 @@
+==========================
 Beidaihe-OTN specification
 ==========================
 
-Beidaihe-OTN terminates one OTU4 and processes the ODU4 overhead in both
-directions of one client port. This document states every rule that the RTL
-and the reference model follow. The overhead byte map, the TTI layout, the
-BEI/BIAE table, the STAT codes, the FTFL layout, the payload types and the
-declare and clear criteria come from the reference document "OTN Overhead
-Bytes": the byte map and the TTI layout from its "Basic OTN Frame Structure"
-section, the payload types from "Payload Types", and the BEI/BIAE table, the
-STAT codes, the FTFL layout (ODU-FTFL) and the defect criteria from "Errors
-and Alarms". G.709 supplies the frame geometry, the scrambler and the BIP
-scope, and G.798 fills in what the document leaves open. Where a rule below
-settles a point that neither states, it says so.
+Beidaihe-OTN holds two blocks for one client port of a 100G muxponder, on one
+core clock. The OTU4 framer and ODU4 overhead processor (``bdo_top``)
+terminates one OTU4 and processes the ODU4 overhead in both directions. The
+OTL4.4 multilane block (``bdo_otl_top``) carries that OTU4 over four physical
+lanes between the SerDes gearbox and the RS FEC. This document states every
+rule that the RTL and the reference models of both blocks follow. What is seen
+at the ports and in the registers is given in :doc:`interface`.
 
-What is seen at the ports and in the registers is given in
-:doc:`interface`.
+The reference document "OTN Overhead Bytes" is the specification wherever it
+speaks. G.709 supplies the frame geometry, the lane format, the scrambler and
+the BIP scope, and G.798 fills in what the two leave open. Where a rule below
+settles a point that none of them states, it says so.
+
+*************************
+OTU4 framer (``bdo_top``)
+*************************
+
+The overhead byte map, the TTI layout, the BEI/BIAE table, the STAT codes, the
+FTFL layout, the payload types and the declare and clear criteria of the
+framer come from "OTN Overhead Bytes": the byte map and the TTI layout from
+its "Basic OTN Frame Structure" section, the payload types from "Payload
+Types", and the BEI/BIAE table, the STAT codes, the FTFL layout (ODU-FTFL) and
+the defect criteria from "Errors and Alarms".
 
 Words and frames
 ----------------
@@ -827,8 +837,9 @@ dLOM clear, and every other defect is clear. The counter RAM walk and the byte
 RAM clear walk (above) then bring the trail state, the trail counters and the
 shared RAM to their reset contents.
 
-OTL4.4 multilane block
-----------------------
+****************************************
+OTL4.4 multilane block (``bdo_otl_top``)
+****************************************
 
 The OTL4.4 block (``bdo_otl_top``) sits between the four-lane SerDes gearbox
 and the RS FEC in both directions. It carries one OTU4 over 20 logical lanes,
@@ -839,7 +850,7 @@ block has its own registers (see :doc:`interface`) and shares the framer's
 clock, reset synchronizer and wrappers.
 
 Lane format
-~~~~~~~~~~~
+-----------
 
 * The OTU4 frame, FEC area included, is cut into 1,020 blocks of 16 bytes.
   Block ``k`` holds frame bytes ``16k`` to ``16k + 15`` in line order.
@@ -871,7 +882,7 @@ Lane format
   integration. The integrations count frame periods, 2,570 by default.
 
 Lane frame alignment
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 Each receive position aligns its own stream, as the framer does with the line.
 
@@ -909,7 +920,7 @@ Each receive position aligns its own stream, as the framer does with the line.
   lanes.
 
 Lane errors
-~~~~~~~~~~~
+-----------
 
 A lane frame is counted when the lane was IF before its check. The confirming
 lane frame is not counted, but its LLM and MFAS become the previous values. The
@@ -928,7 +939,7 @@ one error of each kind. The counts are latched on ``one_second`` (see
 :doc:`interface`).
 
 Lane alarms
-~~~~~~~~~~~
+-----------
 
 * OOF and LOF: as above. LOF uses the framer's integrating timer on frame
   periods with ``lof_periods``. A counter of OOF periods advances at every
@@ -955,7 +966,7 @@ OOF never clears OOLLM or OOMFAS. Reset clears every alarm except OOF and
 OOR, which reset declares.
 
 LLM flywheel
-~~~~~~~~~~~~
+------------
 
 When a lane enters IR, its flywheel takes the LLM of the accepting lane frame.
 The flywheel then steps by one every 51 blocks (408 lane words), modulo 240,
@@ -969,7 +980,7 @@ take effect, so the first word passed is lane frame word 4 of the accepting lane
 frame. An errored LLM byte therefore never moves a lane's data.
 
 Reorder
-~~~~~~~
+-------
 
 The lane map is valid when every position is IF and IR and the 20 accepted
 numbers are distinct. Two positions that are both IF and IR with the same
@@ -986,7 +997,7 @@ it. While the map is not valid nothing is gathered, and a chunk already held
 still goes to the banks.
 
 Deskew and alignment
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 Chunks are stored in ten banks of one ``fakeregfile_64x64`` each. Bank
 ``(l mod 5, h)`` holds half ``h`` of logical lanes ``l mod 5``, ``+ 5``,
@@ -1067,7 +1078,7 @@ The lane units come ahead of this and have the remaining 16 cycles of the
 40-cycle receive budget.
 
 Transmit
-~~~~~~~~
+--------
 
 * Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
   word is expected on ``otu_tx`` exactly ``tx_latency`` cycles later (in the

@@ -1,10 +1,22 @@
+=========
 Test plan
 =========
 
-Beidaihe-OTN is verified in simulation by four testbenches, by SymbiYosys
-proofs of three small units, and by a coverage run that ties the tests to the
-code. Every test is self-checking. Expected values come from models written
-from :doc:`specification`, never from the design.
+Beidaihe-OTN is verified in simulation by the testbenches of both blocks, by
+SymbiYosys proofs of five units, by a Rumur model of the OTL deskew and by a
+coverage run that ties the tests to the code. Every test is self-checking.
+Expected values come from models written from :doc:`specification`, never
+from the design.
+
+We run the tests with ``make test``. Every test runs with a fixed seed, taken
+from ``+seed`` on its list line or 1 by default.
+
+*************************
+OTU4 framer (``bdo_top``)
+*************************
+
+The framer is verified by four testbenches and by three proofs with their
+harness simulations.
 
 Testbenches
 -----------
@@ -47,17 +59,68 @@ Testbenches
        transmit latency of each word (L + D with the L of its request), the
        APB protocol and quiet ports during reset.
 
-The proofs in ``dv/formal`` cover the aligner evidence, the slot service and
-the RAM arbiter (``make formal``). Each harness is also simulated in Verilator
-with its properties as concurrent assertions. These runs are listed in
-``dv/formal/*/tests.list`` and written here as ``formal_aligner/frames`` and
-so on. They are part of ``make test`` and of the coverage figures, while the
-proofs are not.
+Only ``rx_lof_default``, ``rx_lom_default``, ``line_rx/lof_default`` and
+``line_rx/lom_default`` wait for the reset integration count of 2,570 frames.
 
-We run the tests with ``make test``. Every test runs with a fixed seed, taken
-from ``+seed`` on its list line or 1 by default. Only ``rx_lof_default``,
-``rx_lom_default``, ``line_rx/lof_default`` and ``line_rx/lom_default`` wait
-for the reset integration count of 2,570 frames.
+Proofs
+------
+
+``make formal`` runs each proof of ``dv/formal`` with the tasks ``prove`` and
+``cover`` of its ``.sby`` file and the ``smtbmc`` engine. Every ``prove`` task
+is a k-induction of the depth given below, so its properties hold on every
+trace from reset and not only up to that depth. A ``cover`` task must reach
+every cover statement of its harness within its depth. Each harness is also
+simulated in Verilator with its properties as concurrent assertions. These
+runs are listed in ``dv/formal/*/tests.list`` and written here as
+``formal_aligner/frames`` and so on. They are part of ``make test`` and of the
+coverage figures, while the proofs are not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - harness
+     - size and depth
+     - properties
+   * - ``dv/formal/aligner``
+     - ``bdo_line_rx`` at full size (40 window positions, 408-word frames),
+       with integrations of 3 frames. k-induction of depth 8, covers to
+       depth 24.
+     - IF is declared only when the search pattern (FAS bytes 2 to 5) was at
+       the candidate and the check pattern (FAS bytes 3 to 5) at the same
+       position 408 valid words later. Every candidate has the search
+       pattern, no lower position of the same word has one, and a hunting
+       aligner with a hit takes a candidate. The line words are free.
+       ``formal_aligner/frames`` and ``formal_aligner/noise`` drive line words
+       with random gaps.
+   * - ``dv/formal/service``
+     - The slot sequencer of ``bdo_oh_extract`` in all three builds side by
+       side on one input stream, with whole 408-word frames. k-induction of
+       depth 3, covers to depth 76 from the state after a fixed line of 1,026
+       cycles simulated from reset (see `Known gaps`_).
+     - A slot starts only after the one before it has run its 12, 8 or 4
+       cycles, and only slots of the build start. A slot without overhead is
+       a trail slot and latches, and a trail runs without overhead at most
+       once between two SM slots. Every trail slot that starts while a latch
+       is open latches, SM opens a latch only when none is open, and PM closes
+       it last. Every slot that a captured row owes starts with overhead
+       within its service bound of :doc:`specification`, while the row buffer
+       holds that row, and a pass or tail never runs a trail whose row waits
+       for it. The words count 0 to 407 and restart at 0 with a candidate,
+       and ``oh_valid`` is set while the receiver is not OOF. The
+       ``formal_service`` tests sweep line stops, passes and tails across
+       every row.
+   * - ``dv/formal/ram_arb``
+     - ``bdo_ram_arb`` in the default and SM/PM with TCM1-6 builds on the same
+       requests of its four requesters. k-induction of depth 4, covers to
+       depth 520.
+     - At most one grant per cycle and only to a requester, APB never while an
+       engine requests, and a grant whenever the RAM is ready and a request
+       waits. Read data returns two cycles after each granted read. The RAM
+       becomes ready when the clear walk of 128 or 512 cycles has written
+       every macro word, and nothing is granted before. An access to a present
+       region enables exactly one macro, and one to an absent region none.
+       ``formal_ram_arb/random`` compares every read with a reference memory.
 
 Rules and tests
 ---------------
@@ -518,71 +581,6 @@ except where a path is given. Every cover point of the file is in the table.
      - PSLVERR for a missing RAM macro, a counter of a missing trail, a
        register read and a register write
 
-Coverage
---------
-
-``make coverage`` ties the tests of ``make test`` to the code. The
-testbenches (three unit testbenches, three formal harnesses and the
-top-level testbench in three builds) are built with Verilator line and user
-coverage (``--coverage-line --coverage-user --coverage-per-instance``) by
-``scripts/run_tests.sh -c``, which gives every test its own data file. The
-files of the passing tests are merged, and the report gives lines and branches
-per file of ``rtl/*.sv``. The models in ``rtl/models`` and the testbench are
-not counted.
-
-By itself, ``make coverage`` builds and runs every test that way. With
-``COVERAGE_RUN=DIR`` it reads the data of an earlier
-``scripts/run_tests.sh -c -o DIR`` of every test instead. CI uses the second
-form: its tests run once, with coverage counters, so nothing is built or run
-twice.
-
-The goal is 90% of lines and 90% of branches. The target fails in any of
-these cases:
-
-* lines or branches are below the goal;
-* a cover point of ``dv/coverage/cover_points.txt`` is never hit and
-  ``dv/coverage/exclusions.tsv`` does not exclude it with a reason;
-* a test fails that ``dv/tests/known_failures.txt`` does not list, or the run
-  holds fewer tests than the lists;
-* the data file of a passing test is missing, or a line of it or of the merged
-  file does not parse;
-* an exclusion no longer matches the source, or names a cover point that is
-  not planned.
-
-A listed known failure does not fail the target, but its data is left out
-and the report names it. The list is empty at present. The figures of the
-last run are in the results table of the README.
-
-Verilator places one counter on every basic block. We count from these
-counters as follows.
-
-* Lines: every source line that holds a statement of a counted block. A line
-  is covered when a block that contains it ran at least once, in any
-  instance and any build.
-* Branches: every arm of an ``if``, ``else if``, ``else``, ``case`` item and
-  ``?:`` that Verilator instruments, summed over instances and builds. An
-  ``if`` without ``else`` has an implicit ``else`` arm that counts too.
-
-Verilator 5.052 gives no separate condition or expression coverage here, and
-toggle coverage is not collected.
-
-Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per source
-range or cover point with its reason. A cover-point row has ``cover`` in the
-file column, the point's name as its first text and ``-`` as its last. No
-cover point is excluded at present. Source ranges are of four kinds:
-
-* the assertion section at the end of each module, inside ``ifndef
-  SYNTHESIS``;
-* constant functions that only compute a localparam;
-* functions whose arms leave by ``return``, which Verilator 5.052 does not
-  count (a function run every cycle reads zero), eight functions and one
-  ``return`` line;
-* the ``default`` arm of the APB state machine, which only catches unused
-  state encodings.
-
-A range names its first and last line by their text, so that it follows the
-source when lines move, and the report fails when the text is gone.
-
 Known gaps
 ----------
 
@@ -626,8 +624,9 @@ Known gaps
   the functions excluded for that reason are measured only through their
   callers.
 
-OTL4.4 multilane block
-----------------------
+****************************************
+OTL4.4 multilane block (``bdo_otl_top``)
+****************************************
 
 The OTL4.4 block (``bdo_otl_top``) is tested by its own testbench, two unit
 testbenches, two SymbiYosys proofs with their harness simulations, and a
@@ -645,7 +644,7 @@ runs once per seed, and the seeds are left out below. The OTL tests run in
 ``dv/coverage/cover_points.txt`` belongs to the OTL block.
 
 OTL testbenches
-~~~~~~~~~~~~~~~
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -719,7 +718,7 @@ the tests read them back. Their register reads and writes are held to the
 wait bounds of :doc:`interface`.
 
 OTL proofs and model
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 ``make formal`` runs the two OTL proofs with the framer's, each with the
 tasks ``prove`` and ``cover``. Each harness is also simulated in Verilator
@@ -787,7 +786,7 @@ cover (``otl/rx_skew_beyond``, ``otl_deskew/start_beyond`` and
 schedule, the chunk halves, the lane alarms and the data.
 
 OTL rules and tests
-~~~~~~~~~~~~~~~~~~~
+-------------------
 
 Each row names the tests that exercise the rule of the OTL part of
 :doc:`specification` and check its result, as read from the test sources.
@@ -988,8 +987,10 @@ Every test of the OTL, system, unit and harness lists appears in this table.
      - ``otl/alarm_fas``, ``otl/alarm_llm``, ``otl/alarm_mfas``,
        ``otl/alarm_stop`` (one error of each kind per stopped period),
        ``otl/alarm_reset`` (a strobe in cycle 0 latches in the first cycle
-       after the walk), ``otl/alarm_irq``, and every strobe of the clean
-       system runs (all counts zero)
+       after the walk), ``otl/alarm_irq``, ``otl/mut_counter_carry`` (latch
+       cycles two cycles after, in the cycle of and one cycle before the error
+       pulses of a stopped lane), and every strobe of the clean system runs
+       (all counts zero)
    * - Reset and quiet ports
      - the reset assertion of ``tb_otl``, ``otl/alarm_reset`` (three resets
        in traffic with every input active and an APB access in cycle 0),
@@ -999,7 +1000,7 @@ Every test of the OTL, system, unit and harness lists appears in this table.
      - ``system/system_lane_cut``
 
 OTL design review cases
-~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------
 
 The cases L1 to L6 of the OTL4.4 plan review and their tests are listed in
 :doc:`design_review`. The skew capacity tests (``otl/rx_skew_inside``,
@@ -1017,7 +1018,7 @@ latched counts are compared with the model, and the rebuilt stream must be
 correct after the last realignment.
 
 OTL tolerances and readings
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+---------------------------
 
 The testbenches allow the margins below, where the specification gives no
 cycle or where a reading moves in steps.
@@ -1094,7 +1095,7 @@ Four readings of the specification were chosen by the testbenches.
   checked.
 
 OTL known gaps
-~~~~~~~~~~~~~~
+--------------
 
 No OTL test is listed in ``dv/tests/known_failures.txt``. The following
 checks are not made.
@@ -1120,3 +1121,70 @@ checks are not made.
   ``tb_system`` prints ``LANE_SKEW`` without comparing it.
 * The proofs run at a small size. The deskew proof leaves the bank read data
   free, and neither proof covers the alarms or the integrations.
+
+********
+Coverage
+********
+
+``make coverage`` ties the tests of ``make test`` to the code of both
+blocks. Every testbench (the unit testbenches, the formal harnesses,
+``tb_top`` in three builds, ``tb_otl`` and ``tb_system``) is built with
+Verilator line and user coverage
+(``--coverage-line --coverage-user --coverage-per-instance``) by
+``scripts/run_tests.sh -c``, which gives every test its own data file. The
+files of the passing tests are merged, and the report gives lines and branches
+per file of ``rtl/*.sv``. The models in ``rtl/models`` and the testbenches are
+not counted.
+
+By itself, ``make coverage`` builds and runs every test that way. With
+``COVERAGE_RUN=DIR`` it reads the data of an earlier
+``scripts/run_tests.sh -c -o DIR`` of every test instead. CI uses the second
+form: its tests run once, with coverage counters, so nothing is built or run
+twice.
+
+The goal is 90% of lines and 90% of branches. The target fails in any of
+these cases:
+
+* lines or branches are below the goal;
+* a cover point of ``dv/coverage/cover_points.txt`` is never hit and
+  ``dv/coverage/exclusions.tsv`` does not exclude it with a reason;
+* a test fails that ``dv/tests/known_failures.txt`` does not list, or the run
+  holds fewer tests than the lists;
+* the data file of a passing test is missing, or a line of it or of the merged
+  file does not parse;
+* an exclusion no longer matches the source, or names a cover point that is
+  not planned.
+
+A listed known failure does not fail the target, but its data is left out
+and the report names it. The list is empty at present. The figures of the
+last run are in the results table of the README.
+
+Verilator places one counter on every basic block. We count from these
+counters as follows.
+
+* Lines: every source line that holds a statement of a counted block. A line
+  is covered when a block that contains it ran at least once, in any
+  instance and any build.
+* Branches: every arm of an ``if``, ``else if``, ``else``, ``case`` item and
+  ``?:`` that Verilator instruments, summed over instances and builds. An
+  ``if`` without ``else`` has an implicit ``else`` arm that counts too.
+
+Verilator 5.052 gives no separate condition or expression coverage here, and
+toggle coverage is not collected.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per source
+range or cover point with its reason. A cover-point row has ``cover`` in the
+file column, the point's name as its first text and ``-`` as its last. No
+cover point is excluded at present. Source ranges are of four kinds:
+
+* the assertion section at the end of a module, inside ``ifndef
+  SYNTHESIS``;
+* constant functions that only compute a localparam;
+* functions whose arms leave by ``return``, which Verilator 5.052 does not
+  count (a function run every cycle reads zero), eight functions and one
+  ``return`` line;
+* the ``default`` arm of the APB state machine, which only catches unused
+  state encodings.
+
+A range names its first and last line by their text, so that it follows the
+source when lines move, and the report fails when the text is gone.

@@ -23,7 +23,7 @@ static inline uint32_t bdo_otl_field_set(uint32_t word, uint32_t mask, unsigned 
 #define BDO_OTL_ID_MAJOR_MASK                   0x0000FF00u
 #define BDO_OTL_ID_BLOCK_SHIFT                  16u
 #define BDO_OTL_ID_BLOCK_MASK                   0xFFFF0000u
-#define BDO_OTL_ID_VALUE                        0xBD010100u
+#define BDO_OTL_ID_VALUE                        0xBD010101u
 
 #define BDO_OTL_REG_BUILD                       0x0004u
 #define BDO_OTL_BUILD_ERROR_COUNT_BITS_SHIFT    0u

@@ -22,7 +22,7 @@ static inline uint32_t bdo_field_set(uint32_t word, uint32_t mask, unsigned shif
 #define BDO_ID_MAJOR_MASK               0x0000FF00u
 #define BDO_ID_BLOCK_SHIFT              16u
 #define BDO_ID_BLOCK_MASK               0xFFFF0000u
-#define BDO_ID_VALUE                    0xBD000100u
+#define BDO_ID_VALUE                    0xBD000101u
 
 #define BDO_REG_BUILD                   0x0004u
 #define BDO_BUILD_TCM_LEVELS_SHIFT      0u

@@ -65,7 +65,7 @@ module bdo_otl_regs
   localparam addr_t ADDR_IRQ_SUMMARY = 16'h0600;
   localparam addr_t ADDR_FAS_COUNT = 16'h0800;  // + 4p, then LLM and MFAS at + 0x80 each
 
-  localparam data_t ID_VALUE = 32'hBD01_0100;
+  localparam data_t ID_VALUE = 32'hBD01_0101;
   localparam data_t BUILD_VALUE = {
     22'd0, CFG.llm_insert, CFG.llm_restore, 3'd0, CFG.error_count_bits
   };

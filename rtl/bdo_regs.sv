@@ -74,7 +74,7 @@ module bdo_regs
   localparam addr_t ADDR_COUNT = 16'h0800;  // + 8t, far end at + 4
   localparam addr_t ADDR_RAM_WINDOW = 16'h1000;
 
-  localparam data_t ID_VALUE = 32'hBD00_0100;
+  localparam data_t ID_VALUE = 32'hBD00_0101;
 
   // RESET VALUES AND IMPLEMENTED BITS
   localparam data_t ALIGN_CTRL_RESET = {4'd0, 12'(LOF_FRAMES_3MS), 4'd0, 12'(LOF_FRAMES_3MS)};

@@ -25,7 +25,7 @@ localparam reg_addr_t REG_NEAR_END_COUNT = 16'h0800;  // + 8t
 localparam reg_addr_t REG_FAR_END_COUNT = 16'h0804;  // + 8t
 localparam reg_addr_t REG_RAM_WINDOW = 16'h1000;
 
-localparam logic [31:0] ID_VALUE = 32'hBD00_0100;
+localparam logic [31:0] ID_VALUE = 32'hBD00_0101;
 localparam logic [7:0] EXPECTED_PT_RESET = 8'h07;
 localparam int unsigned CLIENT_LATENCY_RESET = 0;
 localparam int unsigned CLIENT_LATENCY_TB = 4;

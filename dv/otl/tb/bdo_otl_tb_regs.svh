@@ -21,7 +21,7 @@ localparam otl_reg_addr_t OTL_REG_FAS_COUNT = 16'h0800;  // + 4 x position
 localparam otl_reg_addr_t OTL_REG_LLM_COUNT = 16'h0880;  // + 4 x position
 localparam otl_reg_addr_t OTL_REG_MFAS_COUNT = 16'h0900;  // + 4 x position
 
-localparam logic [31:0] OTL_ID_VALUE = 32'hBD01_0100;
+localparam logic [31:0] OTL_ID_VALUE = 32'hBD01_0101;
 
 // BLOCK_STATUS, BLOCK_STICKY and BLOCK_MASK bits
 localparam int unsigned OTL_BLOCK_ALIGNED = 0;
