@@ -64,6 +64,8 @@ if [[ ${#tests[@]} -gt 0 ]]; then
 fi
 
 # MUTANTS
+# A mutant keeps its logs only, because 66 testbench builds and the eqy
+# partitions would otherwise fill tens of gigabytes.
 outcome=$out/outcome.tsv
 rm -rf "$out/outcome"
 mkdir -p "$out/outcome"
@@ -80,6 +82,7 @@ run_mutant() {
     else
       result="not proved equivalent"
     fi
+    rm -rf "${out:?}/eqy/$id/$id"
   elif [[ $status == waived* ]]; then
     result=waived
   elif [[ -z $test || $test == - ]]; then
@@ -112,6 +115,7 @@ run_mutant() {
         BUILD-ERROR) result="build error" ;;
         *) result="not run" ;;
       esac
+      rm -rf "$scratch/tree" "$scratch"/test/*/obj
     fi
   fi
   printf '%s\t%s\n' "$id" "$result" >"$out/outcome/$id"
