@@ -39,12 +39,13 @@ if command -v ccache >/dev/null; then
 fi
 
 # ROWS OF THE SELECTED UNITS
+# The eqy proofs go first, because one of them runs for about 20 minutes.
 rows=$out/rows.tsv
 awk -F'\t' -v units="$units" '
   /^#/ || NF == 0 { next }
   !header++ { next }
-  units ~ /^ *$/ || index(units, " " $2 " ") { print }
-' "$table" >"$rows"
+  units ~ /^ *$/ || index(units, " " $2 " ") { print ($9 ~ /^equivalent/ ? 0 : 1) "\t" $0 }
+' "$table" | sort -s -t $'\t' -k1,1n | cut -f2- >"$rows"
 if [[ ! -s $rows ]]; then
   echo "no mutants for units:${units% }"
   echo "0 passed, 1 failed"
