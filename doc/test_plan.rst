@@ -640,8 +640,7 @@ for example ``otl/rx_smoke``, ``system/system_lane_cut`` or
 ``scripts/run_tests.sh`` takes. A name that its list gives with several seeds
 runs once per seed, and the seeds are left out below. The OTL tests run in
 ``make test`` and count toward the line and branch figures of
-``make coverage``, which include ``rtl/bdo_otl_*.sv``. No cover point of
-``dv/coverage/cover_points.txt`` belongs to the OTL block.
+``make coverage``, which include ``rtl/bdo_otl_*.sv``. Its cover points are listed in `OTL cover points`_.
 
 OTL testbenches
 ---------------
@@ -1094,6 +1093,85 @@ Four readings of the specification were chosen by the testbenches.
   specification asks for all-zero lane words there, so that rule is not
   checked.
 
+OTL cover points
+----------------
+
+The cover points of the OTL block are ``cover property`` statements in
+``dv/otl/tb/bdo_otl_cover.sv``, bound into ``bdo_otl_top`` as ``u_otl_cover``
+by ``tb_otl``. They look only at the ports of ``bdo_otl_top`` and at the nets
+between its units, so they do not depend on how the units are built. Their names are
+listed after the framer's in ``dv/coverage/cover_points.txt`` with the prefix
+``u_otl_cover.``, and the report reads them below ``tb_otl.u_dut``.
+``make coverage`` fails if one of them is never hit by the tests of
+``dv/tests/otl.list`` and ``dv/coverage/exclusions.tsv`` does not exclude it
+with a reason. ``tb_system`` does not bind them.
+
+Lane alarm edges count on any receive position. Leaving the reset state
+(OOF and OOR on every position, OOL) is not counted as an edge. The latch of
+the error counters and the clear walk are not visible at the top, so the
+cover module follows them from ``one_second`` with the latch rules of
+:doc:`interface` (OTL error counters).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover point
+     - event
+   * - ``c_oof``, ``c_lof``, ``c_oor``, ``c_lor``, ``c_oollm``, ``c_oomfas``,
+       each with ``_declared`` and ``_cleared``
+     - A rising and a falling edge of the lane alarm on any position
+   * - ``c_number_withdrawn_in_frame``
+     - OOR entered by a position that stays in frame, which withdraws its
+       lane number
+   * - ``c_fas_error``, ``c_llm_error``, ``c_mfas_error``
+     - An error pulse of each kind on any position
+   * - ``c_stopped_period``, ``c_stopped_period_in_frame``
+     - A stopped period of any physical lane, and one while a position of
+       that lane is in frame
+   * - ``c_duplicate``
+     - A duplicate lane number raised
+   * - ``c_ool``, ``c_lol``, ``c_high_skew``, each with ``_declared`` and
+       ``_cleared``
+     - A rising and a falling edge of the block alarm
+   * - ``c_lol_by_duplicate``, ``c_lol_by_oollm``, ``c_lol_by_timer``
+     - LOL with a duplicate, with OOLLM on a position and no duplicate, and
+       with neither for the last two cycles (the integrating timer alone)
+   * - ``c_llm_restore_off``, ``c_llm_insert_off``
+     - Word 0 of a frame on ``otu_rx`` with ``RESTORE`` clear, and on
+       ``otu_tx`` with ``INSERT`` clear
+   * - ``c_tx_missing``, ``c_tx_unexpected``, ``c_tx_sof_error``
+     - A missing word, an unexpected word and a misplaced ``sof`` on
+       ``otu_tx``
+   * - ``c_counters_latched``
+     - A latch cycle of the error counters
+   * - ``c_strobe_held_by_walk``
+     - A ``one_second`` strobe that waits for a clear walk, after reset or
+       after a latch
+   * - ``c_error_in_latch_cycle``
+     - A lane error pulse in a latch cycle, which that latch counts
+   * - ``c_counter_read_saturated``
+     - A counter read that returns all ones. Excluded, see below
+   * - ``c_pslverr_unmapped_read``, ``c_pslverr_unmapped_write``,
+       ``c_pslverr_position_beyond``, ``c_pslverr_read_only_write``
+     - PSLVERR for a read and for a write of an offset outside the map, for
+       positions 20 to 31 of a per-position array, and for a write to an RO
+       register
+   * - ``c_irq_declared``, ``c_irq_cleared``
+     - ``irq`` raised and cleared
+   * - ``c_reset_in_traffic``
+     - ``rst_n`` asserted while the block is aligned and ``lane_tx`` has
+       carried a word in the last 16 cycles
+   * - ``c_access_in_cycle_0``
+     - An APB access phase in cycle 0 after a reset
+
+``c_counter_read_saturated`` is the one OTL cover point excluded. A 16-bit
+counter of the default build reaches all ones only after 65,535 counted lane
+frames with its error, which is at least 535 million cycles at one lane word
+a cycle. A stopped lane does not shorten this, because it gives at most five
+errors of each kind before OOF ends the count. No test runs that long, so the
+saturation of the OTL error counters is not simulated.
+
 OTL known gaps
 --------------
 
@@ -1145,7 +1223,8 @@ twice.
 The goal is 90% of lines and 90% of branches. The target fails in any of
 these cases:
 
-* lines or branches are below the goal;
+* the lines or the branches of any one file of ``rtl/*.sv``, or of all of
+  them together, are below the goal;
 * a cover point of ``dv/coverage/cover_points.txt`` is never hit and
   ``dv/coverage/exclusions.tsv`` does not exclude it with a reason;
 * a test fails that ``dv/tests/known_failures.txt`` does not list, or the run
@@ -1174,8 +1253,9 @@ toggle coverage is not collected.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per source
 range or cover point with its reason. A cover-point row has ``cover`` in the
-file column, the point's name as its first text and ``-`` as its last. No
-cover point is excluded at present. Source ranges are of four kinds:
+file column, the point's name as its first text and ``-`` as its last. One
+cover point is excluded, ``u_otl_cover.c_counter_read_saturated``
+(`OTL cover points`_). Source ranges are of four kinds:
 
 * the assertion section at the end of a module, inside ``ifndef
   SYNTHESIS``;

@@ -12,7 +12,9 @@ from collections import defaultdict
 GOAL = 90.0
 RTL_GLOB = "rtl/*.sv"
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-COVER_PREFIX = "tb_top.u_dut."
+# Cover points of the framer and OTL testbenches, named below their design
+# instance. The bound instances (u_cover, u_otl_cover) keep the names apart.
+COVER_PREFIXES = ("tb_top.u_dut.", "tb_otl.u_dut.")
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER_ROW = "cover"
@@ -151,12 +153,17 @@ def main():
     line_hits = defaultdict(lambda: defaultdict(int))
     arm_hits = defaultdict(lambda: defaultdict(int))
     covers = defaultdict(int)
+    cover_sources = defaultdict(set)
     try:
         for fields, count in read_points(options.data):
             kind = fields.get("t")
             name = fields.get("f", "")
-            if kind == "user" and fields.get("h", "").startswith(COVER_PREFIX):
-                covers[demangle(fields["h"][len(COVER_PREFIX):])] += count
+            hierarchy = fields.get("h", "")
+            prefix = next((p for p in COVER_PREFIXES if hierarchy.startswith(p)), None)
+            if kind == "user" and prefix:
+                point = demangle(hierarchy[len(prefix):])
+                covers[point] += count
+                cover_sources[point].add(prefix)
                 continue
             if kind not in ("line", "branch") or os.path.dirname(name) != "rtl":
                 continue
@@ -181,8 +188,18 @@ def main():
         figures = [sum(1 for c in lines.values() if c), len(lines),
                    sum(1 for c in arms.values() if c), len(arms)]
         totals = [a + b for a, b in zip(totals, figures)]
+        below = [label for label, hit, count in (("lines", figures[0], figures[1]),
+                                                 ("branches", figures[2], figures[3]))
+                 if count and 100.0 * hit / count < GOAL]
         print(f"{name:28} {figures[0]:>7}/{figures[1]:<7} {percent(figures[0], figures[1]):>6} "
-              f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3]):>6}")
+              f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3]):>6}"
+              f"{'  below the goal' if below else ''}")
+        if "lines" in below:
+            errors.append(f"{name}: lines {percent(figures[0], figures[1])}% "
+                          f"({figures[0]} of {figures[1]}) below the {GOAL:.0f}% goal")
+        if "branches" in below:
+            errors.append(f"{name}: branches {percent(figures[2], figures[3])}% "
+                          f"({figures[2]} of {figures[3]}) below the {GOAL:.0f}% goal")
         uncovered += [f"{name}:{line} line" for line, c in sorted(lines.items()) if not c]
         uncovered += [f"{name}:{line} {arm} arm" for (line, _, arm), c in sorted(arms.items())
                       if not c]
@@ -192,7 +209,7 @@ def main():
           f"{totals[2]:>7}/{totals[3]:<7} {arm_total:>6}")
     for label, hit, count in (("lines", totals[0], totals[1]), ("branches", totals[2], totals[3])):
         if count == 0 or 100.0 * hit / count < GOAL:
-            errors.append(f"{label} below the {GOAL:.0f}% goal")
+            errors.append(f"total {label} below the {GOAL:.0f}% goal")
     excluded_count = sum(len(lines) for lines in excluded.values())
     print(f"excluded source lines: {excluded_count} (reasons in {options.exclusions})")
     with open(options.uncovered, "w", encoding="utf-8") as listing:
@@ -208,6 +225,7 @@ def main():
     waived = 0
     for name in planned:
         if name not in covers:
+            missed += 1
             errors.append(f"cover point {name} is not in the coverage data")
             continue
         note = ""
@@ -218,6 +236,8 @@ def main():
             missed += 1
             errors.append(f"cover point {name} was never hit")
         print(f"{name:60} {covers[name]:>10}{note}")
+    for name in sorted(name for name, sources in cover_sources.items() if len(sources) > 1):
+        errors.append(f"cover point {name} comes from more than one testbench")
     for name in sorted(set(covers) - set(planned)):
         errors.append(f"cover point {name} is not in {options.cover_points}")
     for name in sorted(set(cover_exclusions) - set(planned)):
