@@ -40,6 +40,7 @@ localparam longint FRAME_ROW_WORDS = longint'(FRAME_BLOCK_ROWS) * BLOCK_WORDS;  
 localparam int TIMER_LIMIT = 4095;
 localparam longint COUNTER_WALK_CYCLES = 64;
 localparam int unsigned HIGH_SKEW_RESET = 63;  // lane words
+localparam longint OFFSET_UNKNOWN = -1000000;
 
 function automatic string alarm_sig_name(input int sig);
   case (sig)
@@ -105,11 +106,13 @@ typedef struct {
   int     lane;
   int     kind;
   longint cycle;
+  bit     stopped;  // from a stopped period, which pulses at one fixed offset
 } lane_error_event_t;
 
 typedef struct {
   longint cycle;
-  bit exact;  // no lane error close enough to the strobe to fall on either side
+  bit settled;  // every error that may pulse up to the latch cycle is decided
+  bit exact;  // no error pulse may fall on either side of this latch or the one before
   int count[OTL_LANES][LANE_ERROR_KINDS];
 } lane_count_latch_t;
 
@@ -160,6 +163,11 @@ class bdo_otl_alarm_model;
   bdo_otl_alarm_edge edges[$];
   lane_error_event_t errors[$];
   lane_count_latch_t latches[$];
+
+  // Errors that may still pulse after the last settled latch, and the pulse
+  // offset of a stopped period once the checker has seen one
+  lane_error_event_t error_log[$];
+  longint stop_pulse_offset = OFFSET_UNKNOWN;
   int late_only;  // optional edges of the late view alone
 
   // PER RECEIVE POSITION
@@ -187,7 +195,6 @@ class bdo_otl_alarm_model;
   alarm_timer_t lor_late[OTL_LANES];
   alarm_level_t oof_level[OTL_LANES];
   alarm_level_t oor_level[OTL_LANES];
-  int count[OTL_LANES][LANE_ERROR_KINDS];
   longint last_decision[OTL_LANES];
   int candidates_taken[OTL_LANES];
   int reacquire_notes[OTL_LANES];  // shifted FAS right at the OOF decision
@@ -270,7 +277,6 @@ class bdo_otl_alarm_model;
       lor_late[p] = '{default: 0};
       oof_level[p] = '{value: 1, previous: 1, changed: 0};
       oor_level[p] = '{value: 1, previous: 1, changed: 0};
-      for (int k = 0; k < LANE_ERROR_KINDS; k++) count[p][k] = 0;
       last_decision[p] = -1000000;
       candidates_taken[p] = 0;
       reacquire_notes[p] = 0;
@@ -310,6 +316,8 @@ class bdo_otl_alarm_model;
     edges.delete();
     errors.delete();
     latches.delete();
+    error_log.delete();
+    stop_pulse_offset = OFFSET_UNKNOWN;
   endfunction
 
   function void clear_alignment(input int view);
@@ -459,6 +467,7 @@ class bdo_otl_alarm_model;
     end
 
     // One-second latch, in the cycle after the strobe or after a running walk
+    settle_latches();
     if (latch_due == now) begin
       latch_counts();
       latch_due = -1;
@@ -574,7 +583,7 @@ class bdo_otl_alarm_model;
                 previous_llm[p] >= int'(LLM_COUNT) ||
                 llm != (previous_llm[p] + OTL_LANES) % int'(LLM_COUNT);
     mfas_error = previous_mfas[p] < 0 || mfas != (previous_mfas[p] + OTL_LANES) % 256;
-    counted_frame(p, fas_error, llm_error, mfas_error, number_of(llm));
+    counted_frame(p, fas_error, llm_error, mfas_error, number_of(llm), 0);
 
     // The lane frame that withdraws a number does not accept one
     if (!oof[p] && was_oor) recover_number(p, llm, start);
@@ -587,16 +596,16 @@ class bdo_otl_alarm_model;
   // A stopped period keeps the flywheel and the previous LLM and MFAS
   function void stopped_period(input int p);
     last_decision[p] = now;
-    if (!oof[p]) counted_frame(p, 1, 1, 1, -1);
+    if (!oof[p]) counted_frame(p, 1, 1, 1, -1, 1);
     else candidate[p] = 0;
   endfunction
 
   // A counted lane frame (the lane was IF before its check)
   function void counted_frame(input int p, input bit fas_error, input bit llm_error,
-                              input bit mfas_error, input int number);
-    if (fas_error) add_error(p, LANE_ERROR_FAS);
-    if (llm_error) add_error(p, LANE_ERROR_LLM);
-    if (mfas_error) add_error(p, LANE_ERROR_MFAS);
+                              input bit mfas_error, input int number, input bit stopped);
+    if (fas_error) add_error(p, LANE_ERROR_FAS, stopped);
+    if (llm_error) add_error(p, LANE_ERROR_LLM, stopped);
+    if (mfas_error) add_error(p, LANE_ERROR_MFAS, stopped);
 
     // OOLLM and OOMFAS
     if (llm_error) begin
@@ -659,26 +668,65 @@ class bdo_otl_alarm_model;
     end
   endfunction
 
-  function void add_error(input int p, input int kind);
-    int unsigned limit = (32'd1 << count_bits) - 1;
-    if (count[p][kind] < int'(limit)) count[p][kind]++;
-    errors.push_back('{lane: p, kind: kind, cycle: now});
+  function void add_error(input int p, input int kind, input bit stopped);
+    errors.push_back('{lane: p, kind: kind, cycle: now, stopped: stopped});
+    error_log.push_back('{lane: p, kind: kind, cycle: now, stopped: stopped});
     second_events++;
   endfunction
 
   // COUNTERS
+  // A latch takes the error pulses after the latch cycle before it, up to and
+  // including its own. The cycle of a pulse is known to the window that the
+  // checker allows, or exactly for a stopped period once its offset is known.
+  // A latch is settled once every error that may pulse by its cycle is decided.
   function void latch_counts();
     lane_count_latch_t item;
-    item.cycle = now;
-    item.exact = 1;
-    for (int p = 0; p < OTL_LANES; p++) begin
-      if (now - last_decision[p] < late_cycles) item.exact = 0;
-      for (int k = 0; k < LANE_ERROR_KINDS; k++) begin
-        item.count[p][k] = count[p][k];
-        count[p][k] = 0;
-      end
-    end
+    item.cycle   = now;
+    item.settled = 0;
+    item.exact   = 0;
+    for (int p = 0; p < OTL_LANES; p++)
+    for (int k = 0; k < LANE_ERROR_KINDS; k++) item.count[p][k] = 0;
     latches.push_back(item);
+  endfunction
+
+  function void pulse_window(input lane_error_event_t item, output longint lo, output longint hi,
+                             output longint nominal);
+    if (item.stopped && stop_pulse_offset != OFFSET_UNKNOWN) begin
+      nominal = item.cycle + stop_pulse_offset;
+      lo = nominal;
+      hi = nominal;
+    end else begin
+      nominal = item.cycle;
+      lo = item.cycle - early_cycles;
+      hi = item.cycle + late_cycles;
+    end
+  endfunction
+
+  function void settle_latches();
+    int unsigned limit = (32'd1 << count_bits) - 1;
+    for (int i = 0; i < latches.size(); i++) begin
+      longint from;
+      if (latches[i].settled || now <= latches[i].cycle + early_cycles) continue;
+      from = i > 0 ? latches[i-1].cycle : -64'sh7FFF_FFFF;
+      latches[i].exact = 1;
+      foreach (error_log[e]) begin
+        longint lo;
+        longint hi;
+        longint nominal;
+        pulse_window(error_log[e], lo, hi, nominal);
+        if ((lo <= from && hi > from) || (lo <= latches[i].cycle && hi > latches[i].cycle))
+          latches[i].exact = 0;
+        if (nominal > from && nominal <= latches[i].cycle &&
+            latches[i].count[error_log[e].lane][error_log[e].kind] < int'(limit))
+          latches[i].count[error_log[e].lane][error_log[e].kind]++;
+      end
+      latches[i].settled = 1;
+    end
+
+    // Keep the errors that may still pulse after the last settled latch
+    if (latches.size() > 0 && latches[$].settled)
+      while (error_log.size() > 0 && error_log[0].cycle + late_cycles < latches[$].cycle)
+      void'(error_log.pop_front());
   endfunction
 
   // Cycles until the next lane frame decision or stopped period, at least

@@ -9,11 +9,12 @@
 // that sof, a sof that is not 408 words after the previous one restarts them
 // with the next LLM, and a missing word is striped as all-ones. Each slot
 // drains, at the lane position its word fills, the block row before the one
-// filling, and all-zero words until the first full row. The content from a
-// restart to the next full row is not defined, so it is not checked.
+// filling. That row must hold all eight words, else the slot gets all-zero
+// lane words, as in the first row after reset and after a sof that cut a row
+// short.
 
 typedef struct {
-  bit                        check;
+  bit                        check;  // always set, every lane_tx word is defined
   phy_data_t [PHY_LANES-1:0] data;
   longint                    tag;  // lane word index of the drained words, or NEVER
 } tx_expect_t;
@@ -26,10 +27,11 @@ class bdo_otl_tx_model extends bdo_otl_rx_source;
   lane_row_t         filling  [BLOCK_WORDS];
   lane_row_t         previous [BLOCK_WORDS];
   bit                have_previous;
+  bit                row_cut;  // the row before was cut short by a misplaced sof
   longint            previous_tag;  // lane word index of previous[0]
-  bit                restarted;
   int                sof_errors;
   int                missing_words;
+  int                cut_row_slots;  // slots given all-zero words by a cut row
   word_t             striped  [longint];  // frame * 408 + word, as striped
   int                keep_frames = 16;
 
@@ -38,9 +40,10 @@ class bdo_otl_tx_model extends bdo_otl_rx_source;
     frame = 0;
     index = 0;
     have_previous = 0;
-    restarted = 0;
+    row_cut = 0;
     sof_errors = 0;
     missing_words = 0;
+    cut_row_slots = 0;
     striped.delete();
   endfunction
 
@@ -67,11 +70,14 @@ class bdo_otl_tx_model extends bdo_otl_rx_source;
       frame   = 0;
       index   = 0;
     end else if (sof && index != 0) begin
+      // A sof on a row boundary leaves the row before it whole
       sof_errors++;
+      if (index % ROW_OTU_WORDS != 0) begin
+        have_previous = 0;
+        row_cut = 1;
+      end
       frame++;
       index = 0;
-      have_previous = 0;
-      restarted = 1;
     end
 
     llm = int'(frame % LLM_COUNT);
@@ -90,17 +96,16 @@ class bdo_otl_tx_model extends bdo_otl_rx_source;
     end
 
     // Drain at the same lane position
-    if (restarted) expected.check = 0;
-    else if (have_previous) begin
+    if (have_previous) begin
       expected.data = phy_words_of_row(previous[position]);
       expected.tag  = previous_tag + longint'(position);
-    end
+    end else if (row_cut) cut_row_slots++;
 
     index++;
     if (index % ROW_OTU_WORDS == 0) begin
       previous = filling;
       have_previous = 1;
-      restarted = 0;
+      row_cut = 0;
       previous_tag = frame * FRAME_LANE_WORDS + longint'(index - ROW_OTU_WORDS);
     end
     if (index == FRAME_WORDS) begin

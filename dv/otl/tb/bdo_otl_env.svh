@@ -15,6 +15,8 @@ typedef struct {
   bit     sof;
 } tx_response_t;
 
+localparam int TX_LANE_DELAY = 3;  // lane_tx after the otu_tx word of its slot
+
 class bdo_otl_env;
 
   virtual bdo_otl_tb_if vif;
@@ -43,13 +45,22 @@ class bdo_otl_env;
   int                   tx_missing;  // slots left without their word, never a word 0
   int                   tx_unexpected;  // words to send without a slot
   int                   tx_sof_shift;  // words skipped (positive) or repeated before the next sof
+  int                   tx_gap_request     = -1;  // empty cycles after the next slot
+  int                   tx_gap_left        = -1;
+  longint               tx_gap_slot;  // cycle of the slot that started the last gap
   tx_response_t         tx_responses       [$];
-  longint               tx_recent_slots    [$];  // cycles of the last slots
+  bit                   tx_word_due        [longint];  // cycles in which a word is expected
   longint               tx_slot_cycles     [$];
+  int                   tx_slot_latency    [$];
   tx_expect_t           tx_expected        [$];
-  int                   tx_latency_written;  // TX_LATENCY as the DUT holds it
-  int                   lane_tx_latency    = -1;
   bit                   loopback;
+
+  // Transmit latency: the register, the value taken and the last word due under it
+  int                   tx_latency_written;  // TX_LATENCY as the DUT holds it
+  int                   tx_latency_in_use;
+  longint               tx_last_due        = -1;
+  longint               tx_take_cycles     [$];
+  int                   lane_tx_latency    = -1;  // last measured
 
   // Results
   longint               slots_sent;
@@ -102,7 +113,8 @@ class bdo_otl_env;
   // Slots stop while the response latency changes, so no word is in flight
   task apply_ctrl();
     bit slots = tx_slots;
-    if (tx_slots && int'(ctrl.tx_latency) != tx_latency_written) begin
+    if (tx_slots && (int'(ctrl.tx_latency) != tx_latency_written ||
+                     int'(ctrl.tx_latency) != tx_latency_in_use)) begin
       tx_slots = 0;
       wait_cycles(80);
     end
@@ -119,7 +131,18 @@ class bdo_otl_env;
     apb.write(OTL_REG_ALIGN_CTRL, {8'h0, ctrl.high_skew_words, 4'h0, ctrl.lol_periods});
     apb.write(OTL_REG_LLM_CTRL, {30'h0, ctrl.llm_insert, ctrl.llm_restore});
     apb.write(OTL_REG_TX_CTRL, {26'h0, ctrl.tx_latency});
-    tx_latency_written = int'(ctrl.tx_latency);
+  endtask
+
+  // A new latency written while the slots run, taken once no word is awaited
+  task write_tx_latency(input int latency);
+    ctrl.tx_latency = 6'(latency);
+    apb.write(OTL_REG_TX_CTRL, {26'h0, ctrl.tx_latency});
+  endtask
+
+  // Exactly `cycles` cycles without a slot after the next slot, then a slot
+  task slot_gap_after_next(input int cycles);
+    tx_gap_request = cycles;
+    while (tx_gap_request >= 0 || tx_gap_left >= 0) wait_cycles(1);
   endtask
 
   // RESET
@@ -136,13 +159,19 @@ class bdo_otl_env;
     rx_sb.reset();
     tx_model.reset();
     tx_responses.delete();
+    tx_word_due.delete();
     tx_slot_cycles.delete();
+    tx_slot_latency.delete();
     tx_expected.delete();
-    tx_recent_slots.delete();
     foreach (event_pulses[i]) event_pulses[i] = 0;
     tx_slots = 0;
-    lane_tx_latency = -1;
+    tx_gap_request = -1;
+    tx_gap_left = -1;
     tx_latency_written = 0;
+    tx_latency_in_use = 0;
+    tx_last_due = -1;
+    tx_take_cycles.delete();
+    lane_tx_latency = -1;
     ctrl = default_ctrl();
     rx_sb.llm_restore = ctrl.llm_restore;
     tx_model.llm_insert = ctrl.llm_insert;
@@ -210,8 +239,36 @@ class bdo_otl_env;
     drive_transmit(accepted);
   endfunction
 
+  function bit next_slot(input bit accepted);
+    bit slot;
+    if (!accepted || !tx_slots) return 0;
+    if (tx_gap_left > 0) begin
+      tx_gap_left--;
+      return 0;
+    end
+    if (tx_gap_left == 0) begin
+      tx_gap_left = -1;
+      slot = 1;
+    end else slot = slot_gap.next();
+    if (slot && tx_gap_request >= 0) begin
+      tx_gap_left = tx_gap_request;
+      tx_gap_request = -1;
+      tx_gap_slot = cycle;
+    end
+    return slot;
+  endfunction
+
   function void drive_transmit(input bit accepted);
-    bit slot = accepted && tx_slots && slot_gap.next();
+    bit slot = next_slot(accepted);
+
+    // A new latency is taken in a cycle in which no earlier slot awaits its
+    // word. The word of a slot is awaited up to and including its own cycle.
+    if (tx_latency_written != tx_latency_in_use && tx_last_due < cycle) begin
+      tx_latency_in_use = tx_latency_written;
+      tx_take_cycles.push_back(cycle);
+      if (verbose) $display("cycle %0d: TX_LATENCY %0d taken", cycle, tx_latency_in_use);
+    end
+
     vif.lane_tx_slot = slot;
     if (slot) begin
       tx_response_t response;
@@ -223,7 +280,9 @@ class bdo_otl_env;
         tx_sof_shift = 0;
         sof_shifts_sent++;
       end
-      response.cycle = cycle + longint'(tx_latency_written);
+      response.cycle = cycle + longint'(tx_latency_in_use);
+      tx_last_due = response.cycle;
+      tx_word_due[response.cycle] = 1;
       response.data = tx_stream.word(tx_frame, tx_index);
       response.sof = tx_index == 0;
       if (tx_missing > 0 && tx_index != 0 && $urandom_range(3) == 0) begin
@@ -239,9 +298,8 @@ class bdo_otl_env;
       if (present) tx_responses.push_back(response);
       expected = tx_model.take(present, response.data, response.sof);
       tx_slot_cycles.push_back(cycle);
+      tx_slot_latency.push_back(tx_latency_in_use);
       tx_expected.push_back(expected);
-      tx_recent_slots.push_back(cycle);
-      if (tx_recent_slots.size() > 80) void'(tx_recent_slots.pop_front());
     end
 
     vif.otu_tx = '0;
@@ -251,18 +309,14 @@ class bdo_otl_env;
       vif.otu_tx.data  = response.data;
       vif.otu_tx.sof   = response.sof;
     end else if (accepted && tx_unexpected > 0 && $urandom_range(7) == 0 &&
-                 !recent_slot(cycle - longint'(tx_latency_written))) begin
+                 !tx_word_due.exists(cycle)) begin
       tx_unexpected--;
       unexpected_sent++;
       vif.otu_tx.valid = 1'b1;
       vif.otu_tx.data  = {10{$urandom}};
       vif.otu_tx.sof   = 1'b0;
     end
-  endfunction
-
-  function bit recent_slot(input longint slot_cycle);
-    foreach (tx_recent_slots[i]) if (tx_recent_slots[i] == slot_cycle) return 1;
-    return 0;
+    if (tx_word_due.exists(cycle)) tx_word_due.delete(cycle);
   endfunction
 
   function string status_text();
@@ -284,48 +338,66 @@ class bdo_otl_env;
     if (cycle < accept_from) return;
     problem = rx_sb.sample(cycle, vif.otu_rx, vif.block_status.aligned);
     if (problem != "") fail(problem);
+    watch_tx_ctrl();
     check_lane_tx();
     if (vif.tx_events.missing) event_pulses[0]++;
     if (vif.tx_events.unexpected) event_pulses[1]++;
     if (vif.tx_events.sof_error) event_pulses[2]++;
   endfunction
 
+  // TX_CTRL holds a written value from the cycle of the write's PREADY on
+  function void watch_tx_ctrl();
+    apb_req_t request = vif.apb_req;
+    if (!request.psel || !request.penable || !request.pwrite || !vif.apb_rsp.pready) return;
+    if (vif.apb_rsp.pslverr || request.paddr[APB_ADDR_W-1:2] != OTL_REG_TX_CTRL[APB_ADDR_W-1:2])
+      return;
+    if (request.pstrb[0]) tx_latency_written = int'(request.pwdata[5:0]);
+  endfunction
+
   function void check_lane_tx();
     if (vif.lane_tx.valid) begin
       longint     slot_cycle;
       int         latency;
+      int         expected_latency;
       tx_expect_t expected;
       if (tx_slot_cycles.size() == 0) fail("lane_tx valid with no slot behind it");
       slot_cycle = tx_slot_cycles.pop_front();
-      expected   = tx_expected.pop_front();
-      latency    = int'(cycle - slot_cycle);
-      if (lane_tx_latency < 0) begin
-        lane_tx_latency = latency;
+      expected_latency = tx_slot_latency.pop_front() + TX_LANE_DELAY;
+      expected = tx_expected.pop_front();
+      latency = int'(cycle - slot_cycle);
+      // Reported for the first slot after reset and after every take
+      if (lane_tx_latency < 0 || lane_tx_latency != expected_latency)
         $display("TX LATENCY: lane_tx %0d cycles after its slot with TX_LATENCY %0d", latency,
-                 tx_latency_written);
-      end else if (latency != lane_tx_latency)
-        fail($sformatf("lane_tx %0d cycles after its slot, earlier %0d", latency, lane_tx_latency));
+                 expected_latency - TX_LANE_DELAY);
+      lane_tx_latency = latency;
+      if (latency != expected_latency)
+        fail($sformatf(
+             "lane_tx %0d cycles after the slot of cycle %0d, expected %0d (TX_LATENCY %0d)",
+             latency,
+             slot_cycle,
+             expected_latency,
+             expected_latency - TX_LANE_DELAY
+             ));
       lane_tx_checked++;
-      if (expected.check) begin
-        if (vif.lane_tx.data !== expected.data)
-          fail($sformatf(
-               "lane_tx word of slot %0d (lane word %0d)\n  seen     %h\n  expected %h",
-               slot_cycle,
-               expected.tag,
-               vif.lane_tx.data,
-               expected.data
-               ));
-        lane_tx_data_checked++;
-        if (expected.tag == NEVER) lane_tx_zero++;
-      end
-      if (loopback) far_end.loop_push(vif.lane_tx.data, expected.check ? expected.tag : NEVER);
+      if (vif.lane_tx.data !== expected.data)
+        fail($sformatf(
+             "lane_tx word of slot %0d (lane word %0d)\n  seen     %h\n  expected %h",
+             slot_cycle,
+             expected.tag,
+             vif.lane_tx.data,
+             expected.data
+             ));
+      lane_tx_data_checked++;
+      if (expected.tag == NEVER) lane_tx_zero++;
+      if (loopback) far_end.loop_push(vif.lane_tx.data, expected.tag);
     end
-    if (tx_slot_cycles.size() > 0 && lane_tx_latency >= 0 &&
-        cycle > tx_slot_cycles[0] + longint'(lane_tx_latency))
-      fail($sformatf("the slot of cycle %0d gave no lane_tx word", tx_slot_cycles[0]));
-    if (tx_slot_cycles.size() > 0 && cycle > tx_slot_cycles[0] + 200)
-      fail($sformatf("the slot of cycle %0d gave no lane_tx word in 200 cycles",
-                     tx_slot_cycles[0]));
+    if (tx_slot_cycles.size() > 0 &&
+        cycle >= tx_slot_cycles[0] + longint'(tx_slot_latency[0] + TX_LANE_DELAY))
+      fail($sformatf(
+           "the slot of cycle %0d gave no lane_tx word %0d cycles later",
+           tx_slot_cycles[0],
+           tx_slot_latency[0] + TX_LANE_DELAY
+           ));
   endfunction
 
   // End of test

@@ -316,6 +316,7 @@ module tb_otl_rx_lane;
 
   task automatic check_outputs();
     bit want_stop;
+    longint want_tick;
     if ($isunknown({period_tick, stop_tick, status, errors})) fail("unknown value on an output");
     for (int q = 0; q < PHY_POSITIONS; q++) begin
       if ($isunknown(word[q].valid)) fail("unknown word valid");
@@ -323,14 +324,16 @@ module tb_otl_rx_lane;
     end
 
     // Timer: the first tick one period after reset, then one every period
+    want_tick = last_tick < 0 ? reset_cycle + longint'(frame_period) - 1 :
+        last_tick + longint'(frame_period);
     if (period_tick) begin
-      longint want = last_tick < 0 ? reset_cycle + longint'(frame_period) - 1 :
-          last_tick + longint'(frame_period);
-      if (cycle != want) fail($sformatf("period tick at cycle %0d, expected %0d", cycle, want));
+      if (cycle != want_tick)
+        fail($sformatf("period tick at cycle %0d, expected %0d", cycle, want_tick));
       last_tick = cycle;
       for (int q = 0; q < PHY_POSITIONS; q++) integrate(q);
-    end else if (last_tick >= 0 && cycle > last_tick + longint'(frame_period)) begin
-      fail("period tick missing");
+    end else if (cycle >= want_tick) begin
+      fail($sformatf("%s period tick missing at cycle %0d", last_tick < 0 ? "first" : "a", want_tick
+           ));
     end
     want_stop = stop_cycles.size() > 0 && stop_cycles[0] == cycle;
     if (want_stop) void'(stop_cycles.pop_front());

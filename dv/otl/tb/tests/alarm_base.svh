@@ -24,7 +24,7 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
   bdo_otl_alarm_edge pending[ALARM_SLOTS][$];
   alarm_change_t changes[ALARM_SLOTS][$];
   bdo_otl_alarm_edge awaiting[$];  // seen before the late view gave hi
-  longint model_errors[OTL_LANES][LANE_ERROR_KINDS][$];
+  lane_error_event_t model_errors[OTL_LANES][LANE_ERROR_KINDS][$];
   longint dut_pulses[OTL_LANES][LANE_ERROR_KINDS][$];
 
   // Results
@@ -33,6 +33,7 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
   longint delay_min[ALARM_SIGNALS];
   longint delay_max[ALARM_SIGNALS];
   int pulses_matched[LANE_ERROR_KINDS];
+  int stop_pulses_matched;  // of them, from stopped periods at the fixed offset
   int optional_dropped;
   longint tick_offset = NO_OFFSET;
   longint stop_offset = NO_OFFSET;
@@ -213,7 +214,7 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
     end
     while (model.errors.size() > 0) begin
       lane_error_event_t item = model.errors.pop_front();
-      model_errors[item.lane][item.kind].push_back(item.cycle);
+      model_errors[item.lane][item.kind].push_back(item);
     end
   endfunction
 
@@ -345,6 +346,14 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
   endfunction
 
   // ERROR PULSES
+  // The errors of a stopped period keep one offset to the model's period from
+  // the first one on, so the latch that counts them is known exactly.
+  function longint pulse_deadline(input lane_error_event_t item);
+    if (item.stopped && model.stop_pulse_offset != OFFSET_UNKNOWN)
+      return item.cycle + model.stop_pulse_offset;
+    return item.cycle + model.late_cycles;
+  endfunction
+
   function void check_pulses(input longint cycle);
     for (int p = 0; p < OTL_LANES; p++)
     for (int k = 0; k < LANE_ERROR_KINDS; k++) begin
@@ -358,9 +367,9 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
         fail($sformatf("%s error pulse of position %0d is X", lane_error_name(k), p));
       if (pulse) dut_pulses[p][k].push_back(cycle);
       while (dut_pulses[p][k].size() > 0 && model_errors[p][k].size() > 0) begin
-        longint seen = dut_pulses[p][k].pop_front();
-        longint decided = model_errors[p][k].pop_front();
-        if (seen < decided - model.early_cycles || seen > decided + model.late_cycles)
+        longint            seen = dut_pulses[p][k].pop_front();
+        lane_error_event_t decided = model_errors[p][k].pop_front();
+        if (seen < decided.cycle - model.early_cycles || seen > decided.cycle + model.late_cycles)
           fail($sformatf(
                "%s error of position %0d at cycle %0d, the model's lane frame decided at %0d",
                lane_error_name(
@@ -368,8 +377,24 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
                ),
                p,
                seen,
-               decided
+               decided.cycle
                ));
+        if (decided.stopped) begin
+          if (model.stop_pulse_offset == OFFSET_UNKNOWN)
+            model.stop_pulse_offset = seen - decided.cycle;
+          else if (seen - decided.cycle != model.stop_pulse_offset)
+            fail($sformatf(
+                 "%s error of position %0d at cycle %0d, %0d from its stopped period, earlier %0d",
+                 lane_error_name(
+                     k
+                 ),
+                 p,
+                 seen,
+                 seen - decided.cycle,
+                 model.stop_pulse_offset
+                 ));
+          stop_pulses_matched++;
+        end
         pulses_matched[k]++;
       end
       if (dut_pulses[p][k].size() > 0 && cycle - dut_pulses[p][k][0] > model.early_cycles + 1)
@@ -381,14 +406,14 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
              p,
              dut_pulses[p][k][0]
              ));
-      if (model_errors[p][k].size() > 0 && cycle > model_errors[p][k][0] + model.late_cycles)
+      if (model_errors[p][k].size() > 0 && cycle > pulse_deadline(model_errors[p][k][0]))
         fail($sformatf(
              "%s error of position %0d decided by the model at cycle %0d never pulsed",
              lane_error_name(
                  k
              ),
              p,
-             model_errors[p][k][0]
+             model_errors[p][k][0].cycle
              ));
     end
   endfunction
@@ -606,10 +631,12 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
     text = {
       text,
       $sformatf(
-          "\nerror pulses matched: FAS %0d, LLM %0d, MFAS %0d; %0d latches, %0d optional edges dropped, %0d of the late view alone",
+          "\nerror pulses matched: FAS %0d, LLM %0d, MFAS %0d, %0d of them from stopped periods at offset %0d; %0d latches, %0d optional edges dropped, %0d of the late view alone",
           pulses_matched[0],
           pulses_matched[1],
           pulses_matched[2],
+          stop_pulses_matched,
+          model.stop_pulse_offset,
           latches_made,
           optional_dropped,
           model.late_only
@@ -842,13 +869,16 @@ class alarm_base extends bdo_otl_test_base;
   endtask
 
   // Latched counters of every position against the design's checked pulses,
-  // and against the model when no lane frame was decided near the strobe
+  // and against the model when no error pulse may fall on either side of the
+  // latch or of the one before it
   task check_counters();
     logic              [31:0] value;
     lane_count_latch_t        from_model;
     bit                       compare_model;
     if (alarms.latch_cycles.size() == 0) env.fail("check_counters before any latch");
-    while (env.cycle < alarms.latch_cycles[$] + 8) env.wait_cycles(1);
+    while (env.cycle < alarms.latch_cycles[$] + 8 ||
+           (model.latches.size() > 0 && !model.latches[$].settled))
+      env.wait_cycles(1);
     compare_model = model.latches.size() > 0 && model.latches[$].exact &&
                     model.latches[$].cycle == alarms.latch_cycles[$];
     counter_checks++;

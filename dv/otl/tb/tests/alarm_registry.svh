@@ -22,6 +22,7 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_stuck": `BDO_ALARM_TEST(alarm_stuck)
     "alarm_slip_delete", "alarm_slip_insert": `BDO_ALARM_TEST(alarm_slip)
     "alarm_stop", "alarm_stop_default": `BDO_ALARM_TEST(alarm_stop)
+    "alarm_latch_stop": `BDO_ALARM_TEST(alarm_latch_stop)
     "alarm_lol_default": `BDO_ALARM_TEST(alarm_lol_default)
     "alarm_high_skew", "alarm_high_skew_small": `BDO_ALARM_TEST(alarm_high_skew)
     "alarm_regs": `BDO_ALARM_TEST(alarm_regs)

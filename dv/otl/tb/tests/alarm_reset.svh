@@ -133,9 +133,7 @@ class alarm_reset extends alarm_base;
       dirty_state();
       reset_in_traffic(round);
 
-      // TX_LATENCY stays at its reset value, because the env measures the
-      // lane_tx latency once after each reset
-      env.ctrl.tx_latency = 6'd0;
+      // The slots of cycle 0 ran at the reset latency of 0, and the default is written now
       short_integration();
       start_slots();
       wait_model_aligned(8);

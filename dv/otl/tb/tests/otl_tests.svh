@@ -43,7 +43,9 @@ function automatic bdo_otl_test_base create_test(input string name,
     "tx_striping_bursts", "tx_striping_ppm", "tx_striping_llm_wrap":
     `BDO_OTL_TEST(tx_striping)
     "tx_latency_sweep": `BDO_OTL_TEST(tx_latency_sweep)
-    "tx_missing_word", "tx_unexpected_word", "tx_sof_early", "tx_sof_late":
+    "tx_latency_traffic": `BDO_OTL_TEST(tx_latency_traffic)
+    "tx_missing_word", "tx_unexpected_word", "tx_sof_early", "tx_sof_late", "tx_sof_row_early",
+    "tx_sof_row_late":
     `BDO_OTL_TEST(tx_interface_errors)
     "tx_loopback", "tx_loopback_no_restore": `BDO_OTL_TEST(tx_loopback)
     "mut_counter_carry": `BDO_OTL_TEST(mut_counter_carry)

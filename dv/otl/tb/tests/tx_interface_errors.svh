@@ -1,4 +1,6 @@
-// Missing and unexpected otu_tx words and misplaced sof
+// Missing and unexpected otu_tx words and misplaced sof. A sof that cuts a
+// block row short gives the next row's slots all-zero lane words, and one on a
+// row boundary leaves the row before it to be sent.
 class tx_interface_errors extends tx_striping;
   function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     super.new(name, vif, cfg);
@@ -27,6 +29,14 @@ class tx_interface_errors extends tx_striping;
         env.tx_sof_shift = -3;
         expected_bit = OTL_BLOCK_TX_SOF_ERROR;
       end
+      "tx_sof_row_early": begin
+        env.tx_sof_shift = int'(ROW_OTU_WORDS);
+        expected_bit = OTL_BLOCK_TX_SOF_ERROR;
+      end
+      "tx_sof_row_late": begin
+        env.tx_sof_shift = -int'(ROW_OTU_WORDS);
+        expected_bit = OTL_BLOCK_TX_SOF_ERROR;
+      end
       default: begin
         env.tx_sof_shift = 5;
         expected_bit = OTL_BLOCK_TX_SOF_ERROR;
@@ -44,8 +54,15 @@ class tx_interface_errors extends tx_striping;
     if (env.event_pulses[expected_bit-8] != events)
       env.fail($sformatf("%0d transmit event pulses for %0d errors sent",
                          env.event_pulses[expected_bit-8], events));
-    $display("%0d interface errors sent, sof errors in the model %0d", events,
-             env.tx_model.sof_errors);
+    $display("%0d interface errors sent, sof errors in the model %0d, %0d slots after a cut row",
+             events, env.tx_model.sof_errors, env.tx_model.cut_row_slots);
+    if (expected_bit == OTL_BLOCK_TX_SOF_ERROR) begin
+      int cut_rows = (name == "tx_sof_early" || name == "tx_sof_late") ? 1 : 0;
+      expect_that(env.tx_model.sof_errors == 1, "one misplaced sof in the model");
+      expect_that(env.tx_model.cut_row_slots == cut_rows * int'(ROW_OTU_WORDS), $sformatf(
+                  "%0d slots after a cut row in the model, expected %0d",
+                  env.tx_model.cut_row_slots, cut_rows * int'(ROW_OTU_WORDS)));
+    end
     min_tx_words = 4 * FRAME_WORDS;
   endtask
 endclass

@@ -78,3 +78,98 @@ class tx_latency_sweep extends tx_striping;
     $display("transmit depth %0d cycles beyond TX_LATENCY", depth);
   endtask
 endclass
+
+// TX_LATENCY written while the slots run. Each new value must be taken in the
+// first cycle in which no earlier slot awaits its word, and every lane_tx word
+// must leave the latency in use for its slot plus 3 cycles after it.
+class tx_latency_traffic extends tx_striping;
+  function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
+    super.new(name, vif, cfg);
+  endfunction
+
+  function int takes();
+    return env.tx_take_cycles.size();
+  endfunction
+
+  // A gap of one cycle less than the latency in use takes nothing
+  task short_gap();
+    if (env.tx_latency_in_use == 0) return;
+    env.slot_gap_after_next(env.tx_latency_in_use - 1);
+    expect_that(env.tx_take_cycles.size() == 0 || env.tx_take_cycles[$] <= env.tx_gap_slot,
+                "no take after a gap one cycle short of the latency");
+  endtask
+
+  // A gap of exactly the latency in use takes the new value at the slot after it
+  task exact_gap();
+    if (env.tx_latency_in_use == env.tx_latency_written) return;
+    env.slot_gap_after_next(env.tx_latency_in_use);
+    expect_that(env.tx_latency_in_use == env.tx_latency_written,
+                "the new latency taken at the slot after a gap of the old latency");
+  endtask
+
+  task run_frames(input int count);
+    wait_tx_frames(int'(env.tx_model.frame) + count);
+  endtask
+
+  virtual task body();
+    int expected_takes;
+    env.apply_ctrl();
+    start_slots();
+    run_frames(2);
+    expected_takes = takes();
+
+    // Higher, written in traffic
+    env.write_tx_latency(9);
+    env.wait_cycles($urandom_range(60, 20));
+    short_gap();
+    exact_gap();
+    expected_takes++;
+    run_frames(1);
+
+    // Lower, written while the words of the last slots are in flight
+    env.tx_gap_request = env.tx_latency_in_use + 12;
+    while (env.tx_gap_left <= 0) env.wait_cycles(1);
+    env.write_tx_latency(2);
+    while (env.tx_gap_left >= 0) env.wait_cycles(1);
+    expect_that(env.tx_latency_in_use == 2, "the latency taken in the gap");
+    expected_takes++;
+    run_frames(1);
+
+    // To 0 in traffic, then 63 from 0, which needs no gap
+    env.write_tx_latency(0);
+    env.wait_cycles($urandom_range(60, 20));
+    exact_gap();
+    expected_takes++;
+    run_frames(1);
+    env.write_tx_latency(63);
+    expect_that(env.tx_latency_in_use == 63, "63 taken in the cycle of the write from 0");
+    expected_takes++;
+    run_frames(1);
+
+    // Two writes before a take: only the second is taken
+    env.write_tx_latency(17);
+    env.wait_cycles($urandom_range(30, 5));
+    env.write_tx_latency(1);
+    short_gap();
+    exact_gap();
+    expected_takes++;
+    run_frames(1);
+
+    // Higher again in traffic, then back through the stopped-slot procedure
+    env.write_tx_latency(5);
+    env.wait_cycles($urandom_range(60, 20));
+    exact_gap();
+    expected_takes++;
+    run_frames(1);
+    env.ctrl.tx_latency = 6'd4;
+    env.apply_ctrl();
+    expected_takes++;
+    run_frames(2);
+
+    expect_that(takes() == expected_takes, $sformatf(
+                "%0d latency takes, expected %0d", takes(), expected_takes));
+    check_no_tx_events();
+    $display("TX_LATENCY takes in cycles %p", env.tx_take_cycles);
+    min_tx_words = 8 * FRAME_WORDS;
+  endtask
+endclass
