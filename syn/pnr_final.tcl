@@ -4,9 +4,10 @@
 
 # TIMING PER CORNER
 # Recovery and removal checks of the asynchronous resets are part of the
-# setup and hold figures.
+# setup and hold figures, and are written apart as well.
 set sta_recovery_removal_checks_enabled 1
 set summary [open $::env(REPORTS_DIR)/6_bdo_summary.txt w]
+set reset_pins [all_registers -async_pins]
 foreach corner $::env(CORNERS) {
   puts $summary [format "setup_slack_%s %.1f" $corner [worst_slack -max -scene $corner]]
   puts $summary [format "hold_slack_%s %.1f" $corner [worst_slack -min -scene $corner]]
@@ -14,6 +15,15 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/6_bdo_setup_$corner.rpt
   report_checks -path_delay min -scenes $corner -format full_clock_expanded \
     > $::env(REPORTS_DIR)/6_bdo_hold_$corner.rpt
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_delay $delay -scene $corner -to $reset_pins]
+    if {[llength $paths] == 0} {
+      error "no $check check at $corner"
+    }
+    puts $summary [format "%s_slack_%s %.1f" $check $corner [get_property [lindex $paths 0] slack]]
+    report_checks -path_delay $delay -scenes $corner -to $reset_pins -format full_clock_expanded \
+      > $::env(REPORTS_DIR)/6_bdo_${check}_$corner.rpt
+  }
 }
 
 # ROUTED NETS
