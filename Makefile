@@ -134,20 +134,29 @@ pnr-%:
 	syn/pnr_report.py $(PNR_DIR)/$*
 
 # NETLIST SIMULATION
-# The default build's netlist from make synth runs in Icarus with the
-# platform's RVT cell models, read where they lie, and our macro models.
+# Each block's netlist from make synth runs in Icarus with the platform's RVT
+# cell models, read where they lie, and our macro models: the framer's default
+# build in loopback, the OTL block in loopback through a lane skew model.
 NETLIST := $(SYN_DIR)/default/results/asap7/bdo_top/base/1_2_yosys.v
+OTL_NETLIST := $(OTL_SYN_DIR)/flat/results/asap7/bdo_otl_top/base/1_2_yosys.v
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-netlist-sim:
-	test -f $(NETLIST) || { echo "$(NETLIST) is missing, run make synth first"; exit 1; }
+netlist-sim: netlist-sim-framer netlist-sim-otl
+
+netlist-sim-framer: netlist_file = $(NETLIST)
+netlist-sim-framer: netlist_bench = tb_netlist
+netlist-sim-otl: netlist_file = $(OTL_NETLIST)
+netlist-sim-otl: netlist_bench = tb_otl_netlist
+
+netlist-sim-framer netlist-sim-otl: netlist-sim-%:
+	test -f $(netlist_file) || { echo "$(netlist_file) is missing, run make synth first"; exit 1; }
 	test -n "$(findstring _SEQ_RVT_,$(CELL_MODELS))" || { echo "no ASAP7 RVT cell models under FLOW_HOME"; exit 1; }
-	mkdir -p $(BUILD_DIR)/netlist
-	iverilog -g2012 -s tb_netlist -o $(BUILD_DIR)/netlist/tb_netlist.vvp $(CELL_MODELS) \
-	  $(wildcard rtl/models/*.sv) $(NETLIST) dv/netlist/tb_netlist.sv
-	vvp -n -l $(BUILD_DIR)/netlist/sim.log $(BUILD_DIR)/netlist/tb_netlist.vvp
-	grep -q '^NETLIST PASS' $(BUILD_DIR)/netlist/sim.log
+	mkdir -p $(BUILD_DIR)/netlist/$*
+	iverilog -g2012 -s $(netlist_bench) -o $(BUILD_DIR)/netlist/$*/$(netlist_bench).vvp $(CELL_MODELS) \
+	  $(wildcard rtl/models/*.sv) $(netlist_file) dv/netlist/$(netlist_bench).sv
+	vvp -n -l $(BUILD_DIR)/netlist/$*/sim.log $(BUILD_DIR)/netlist/$*/$(netlist_bench).vvp
+	grep -q '^NETLIST PASS' $(BUILD_DIR)/netlist/$*/sim.log
 
 # MODEL CHECKING
 # Rumur models of the deskew, outside CI (Debian package rumur). A model that

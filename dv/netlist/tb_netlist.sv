@@ -22,7 +22,7 @@ module tb_netlist;
   localparam logic [15:0] NEAR_END_COUNT = 16'h0800;
   localparam logic [15:0] FAR_END_COUNT = 16'h0804;
 
-  localparam logic [31:0] ID_VALUE = 32'hBD00_0100;
+  localparam logic [31:0] ID_VALUE = 32'hBD00_0101;
   localparam logic [31:0] PT_RESET = 32'h0000_0007;
   localparam logic [31:0] TERMINATE_NORMAL_STAT = 32'h0000_1002;
 
