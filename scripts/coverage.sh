@@ -35,7 +35,7 @@ if [[ ! -s $run/results.tsv || ! -s $run/tests.tsv ]]; then
 fi
 
 # The run must hold every listed test, not a selection
-listed=$(sed 's/#.*//' dv/unit/*/tests.list dv/formal/*/tests.list dv/tests/top.list dv/tests/otl.list dv/tests/system.list | awk 'NF' | wc -l)
+listed=$(sed 's/#.*//' dv/unit/*/tests.list dv/formal/*/tests.list dv/tests/top.list dv/tests/otl.list dv/tests/otl_narrow.list dv/tests/system.list | awk 'NF' | wc -l)
 if [[ $(wc -l <"$run/tests.tsv") -ne $listed ]]; then
   echo "FAILED: $run ran $(wc -l <"$run/tests.tsv") tests, the lists hold $listed"
   exit 1

@@ -109,14 +109,20 @@ else
 fi
 
 # OTL4.4 AND SYSTEM TESTBENCHES
-# Each has one build, its testbench in dv/<bench>/tb and its list in dv/tests/<bench>.list.
-for bench in otl system; do
+# Each bench is one build of the testbench in dv/<testbench>/tb, with its list
+# in dv/tests/<bench>.list. otl_narrow is tb_otl with 8-bit error counters, which
+# its tests can drive to all ones.
+declare -A bench_testbench=([otl]=otl [otl_narrow]=otl [system]=system)
+declare -A bench_defines=([otl]="" [otl_narrow]="+define+BDO_OTL_TB_COUNT_BITS=8" [system]="")
+for bench in otl otl_narrow system; do
+  testbench=${bench_testbench[$bench]}
   list=dv/tests/$bench.list
-  if [[ ! -f dv/$bench/tb/tb.f || ! -f $list ]]; then
-    fail_setup "$bench" "missing dv/$bench/tb/tb.f or $list"
+  if [[ ! -f dv/$testbench/tb/tb.f || ! -f $list ]]; then
+    fail_setup "$bench" "missing dv/$testbench/tb/tb.f or $list"
     continue
   fi
-  printf '%s\t%s\t%s\t%s\n' "$bench" "dv/$bench/tb/tb.f" "tb_$bench" "" >>"$benches"
+  printf '%s\t%s\t%s\t%s\n' "$bench" "dv/$testbench/tb/tb.f" "tb_$testbench" \
+    "${bench_defines[$bench]}" >>"$benches"
   add_tests "$bench" "$bench/" "$list"
 done
 

@@ -113,7 +113,8 @@ typedef struct {
   longint cycle;
   bit settled;  // every error that may pulse up to the latch cycle is decided
   bit exact;  // no error pulse may fall on either side of this latch or the one before
-  int count[OTL_LANES][LANE_ERROR_KINDS];
+  int count[OTL_LANES][LANE_ERROR_KINDS];  // as latched, saturated at all ones
+  int errors[OTL_LANES][LANE_ERROR_KINDS];  // errors of the interval, not saturated
 } lane_count_latch_t;
 
 // Integrating timer on frame periods, the framer's dLOF rule
@@ -685,7 +686,10 @@ class bdo_otl_alarm_model;
     item.settled = 0;
     item.exact   = 0;
     for (int p = 0; p < OTL_LANES; p++)
-    for (int k = 0; k < LANE_ERROR_KINDS; k++) item.count[p][k] = 0;
+    for (int k = 0; k < LANE_ERROR_KINDS; k++) begin
+      item.count[p][k]  = 0;
+      item.errors[p][k] = 0;
+    end
     latches.push_back(item);
   endfunction
 
@@ -716,9 +720,12 @@ class bdo_otl_alarm_model;
         pulse_window(error_log[e], lo, hi, nominal);
         if ((lo <= from && hi > from) || (lo <= latches[i].cycle && hi > latches[i].cycle))
           latches[i].exact = 0;
-        if (nominal > from && nominal <= latches[i].cycle &&
-            latches[i].count[error_log[e].lane][error_log[e].kind] < int'(limit))
-          latches[i].count[error_log[e].lane][error_log[e].kind]++;
+        if (nominal > from && nominal <= latches[i].cycle) begin
+          int p = error_log[e].lane;
+          int k = error_log[e].kind;
+          latches[i].errors[p][k]++;
+          if (latches[i].count[p][k] < int'(limit)) latches[i].count[p][k]++;
+        end
       end
       latches[i].settled = 1;
     end

@@ -6,6 +6,19 @@ module tb_otl;
   import bdo_otl_pkg::*;
   import bdo_otl_tb_pkg::*;
 
+  // BUILD UNDER TEST
+  // The default build, or narrow error counters when the build arguments
+  // define BDO_OTL_TB_COUNT_BITS, so that a test can drive them to all ones.
+`ifdef BDO_OTL_TB_COUNT_BITS
+  localparam bdo_otl_cfg_t CFG = '{
+      error_count_bits: 5'(`BDO_OTL_TB_COUNT_BITS),
+      llm_restore: BDO_OTL_CFG_DEFAULT.llm_restore,
+      llm_insert: BDO_OTL_CFG_DEFAULT.llm_insert
+  };
+`else
+  localparam bdo_otl_cfg_t CFG = BDO_OTL_CFG_DEFAULT;
+`endif
+
   bdo_otl_tb_if tb_if ();
 
   // CLOCK AND RESET
@@ -22,7 +35,9 @@ module tb_otl;
   end
 
   // DEVICE UNDER TEST
-  bdo_otl_top u_dut (
+  bdo_otl_top #(
+      .CFG(CFG)
+  ) u_dut (
       .clk         (tb_if.clk),
       .rst_n       (tb_if.rst_n),
       .lane_rx     (tb_if.lane_rx),
@@ -58,7 +73,7 @@ module tb_otl;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     // Debug only: never used in the test list, because it hides design assertions
     if ($test$plusargs("debug_dut_assertions_off")) $assertoff(0, u_dut);
-    test = create_test(name, tb_if, u_dut.CFG);
+    test = create_test(name, tb_if, CFG);
     if (test == null) $fatal(1, "unknown test %s", name);
     test.run();
   end

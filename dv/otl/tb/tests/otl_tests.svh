@@ -21,6 +21,7 @@
 `include "tests/tx_loopback.svh"
 `include "tests/alarm_registry.svh"
 `include "tests/mut_otl_tests.svh"
+`include "tests/alarm_counter_saturation.svh"
 
 // A test name selects its class, and variants of one class differ by suffix
 `define BDO_OTL_TEST(CLASS) begin CLASS test = new(name, vif, cfg); return test; end
@@ -49,6 +50,7 @@ function automatic bdo_otl_test_base create_test(input string name,
     `BDO_OTL_TEST(tx_interface_errors)
     "tx_loopback", "tx_loopback_no_restore": `BDO_OTL_TEST(tx_loopback)
     "mut_counter_carry": `BDO_OTL_TEST(mut_counter_carry)
+    "alarm_counter_saturation": `BDO_OTL_TEST(alarm_counter_saturation)
     default: return create_alarm_test(name, vif, cfg);
   endcase
 endfunction
