@@ -738,7 +738,10 @@ OTL builds
 
 The configuration struct ``bdo_otl_cfg_t`` is the parameter ``CFG`` of
 ``bdo_otl_top``. ``BDO_OTL_CFG_DEFAULT`` is its default and the only build
-that is simulated.
+of the block, which is linted, simulated and synthesized. The testbench also
+simulates a configuration with 8-bit error counters and the other fields at
+their defaults, so that the counters can be driven to all ones. It is used
+for that test only and is not shipped as a build.
 
 ======================  =======  ==============================================
 field                   default  meaning

@@ -628,19 +628,23 @@ Known gaps
 OTL4.4 multilane block (``bdo_otl_top``)
 ****************************************
 
-The OTL4.4 block (``bdo_otl_top``) is tested by its own testbench, two unit
-testbenches, two SymbiYosys proofs with their harness simulations, and a
-system testbench that runs it with the framer. A Rumur model of the deskew is
-run outside CI. Expected values come from models written from the OTL part of
-:doc:`specification`, and every test is self-checking.
+The OTL4.4 block (``bdo_otl_top``) is tested by its own testbench in two
+builds, two unit testbenches, two SymbiYosys proofs with their harness
+simulations, and a system testbench that runs it with the framer. A Rumur
+model of the deskew is run outside CI. Expected values come from models
+written from the OTL part of :doc:`specification`, and every test is
+self-checking.
 
 A test is written as its testbench or unit followed by its name in the list,
 for example ``otl/rx_smoke``, ``system/system_lane_cut`` or
 ``otl_deskew/start_beyond``. These are also the ids that
-``scripts/run_tests.sh`` takes. A name that its list gives with several seeds
+``scripts/run_tests.sh`` takes. A test of the narrow-counter build of
+``tb_otl`` carries the bench name ``otl_narrow``, as in
+``otl_narrow/alarm_regs``. A name that its list gives with several seeds
 runs once per seed, and the seeds are left out below. The OTL tests run in
 ``make test`` and count toward the line and branch figures of
-``make coverage``, which include ``rtl/bdo_otl_*.sv``. Its cover points are listed in `OTL cover points`_.
+``make coverage``, which include ``rtl/bdo_otl_*.sv``. Its cover points
+are listed in `OTL cover points`_.
 
 OTL testbenches
 ---------------
@@ -664,8 +668,20 @@ OTL testbenches
        receive scoreboard compares every ``otu_rx`` word with the sent
        stream. A transmit lane model gives the expected ``lane_tx`` word of
        every slot, and in loopback the far end carries ``lane_tx`` back into
-       the receiver. In every test the testbench also asserts the slot
+       the receiver. The testbench reads every ``TX_CTRL`` write off the APB
+       bus and applies the take rule of :doc:`interface`, so each slot has
+       the latency in use in its cycle. Its word is answered that latency
+       later, and its ``lane_tx`` word must come that latency plus 3 cycles
+       after the slot. In every test the testbench also asserts the slot
        pass-through, quiet outputs in reset and the APB protocol.
+   * - ``tb_otl``, built as ``otl_narrow``
+     - ``dv/tests/otl_narrow.list``
+     - The same testbench built with ``+define+BDO_OTL_TB_COUNT_BITS=8``,
+       which gives ``bdo_otl_top`` 8-bit error counters and every other
+       field of the configuration struct at its default. The testbench
+       passes this configuration to the design and to the tests, and the
+       alarm model, the checker and the register checks take the counter
+       width from it.
    * - ``tb_otl_rx_lane``
      - ``dv/unit/otl_rx_lane/tests.list``
      - The frame-period timer and the five receive positions of one physical
@@ -814,8 +830,10 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        ``otl/tx_loopback``, ``system/system_clean_skew`` and
        ``system/system_lane_cut`` (physical lanes permuted and rotated)
    * - Frame period and its tick
-     - every ``otl_rx_lane`` test (the tick at every period from reset), the
-       alarm tests (one fixed offset to the model's tick)
+     - every ``otl_rx_lane`` test (the tick at every period from reset, and
+       a test fails in the cycle in which a tick is due and missing, the
+       first one included), the alarm tests (one fixed offset to the model's
+       tick)
    * - Lane FAS search at 16 offsets, candidate, confirmation 8,160 lane
        words later
      - ``otl_rx_lane/offsets``, ``otl_rx_lane/false_fas`` (a planted pattern
@@ -824,7 +842,7 @@ Every test of the OTL, system, unit and harness lists appears in this table.
    * - FAS errors in IF and OOF after five, check of FAS bytes 3 to 5 only
      - ``otl_rx_lane/fas_corrupt_4``, ``otl_rx_lane/fas_corrupt_5``,
        ``otl_rx_lane/search_byte`` (an error in byte 1 alone is no FAS
-       error), ``otl/alarm_fas``
+       error), ``otl/alarm_fas``, ``otl_narrow/alarm_fas``
    * - Decision points of a lane frame, search resumed after OOF so that the
        LLM and MFAS are still read
      - every ``otl_rx_lane`` test, at fixed delays from the deciding word
@@ -844,6 +862,8 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        ``otl_rx_lane/lof_default`` (a dead lane from reset counts no error),
        ``otl_rx_lane/random_mix``, ``formal_otl_lane/stops``,
        ``otl/alarm_stop``, ``otl/alarm_stop_default``,
+       ``otl/alarm_latch_stop`` (five stopped periods one lane frame period
+       apart, before the fifth takes the lane out of frame),
        ``system/system_lane_cut``
    * - LLM and MFAS errors of counted lane frames, LLM of 240 or more
      - ``otl_rx_lane/llm_errors`` (an LLM of 250 and the one after it),
@@ -960,19 +980,45 @@ Every test of the OTL, system, unit and harness lists appears in this table.
    * - Transmit frame count from the first ``sof``, LLM insertion,
        misplaced ``sof``
      - every transmit test (the source starts in mid-frame),
-       ``otl/tx_striping_no_insert``, ``otl/tx_sof_early``,
-       ``otl/tx_sof_late``
+       ``otl/tx_striping_no_insert``, ``otl/tx_sof_early`` and
+       ``otl/tx_sof_late`` (a ``sof`` 5 words early and 3 words late),
+       ``otl/tx_sof_row_early`` and ``otl/tx_sof_row_late`` (8 words early
+       and late, on a block-row boundary). Each of the four expects one
+       misplaced ``sof`` in the model, its sticky bit alone and one event
+       pulse.
    * - Transmit striping, lanes sent without skew, all-zero words until the
-       first full block row
+       first full block row and after a row that a misplaced ``sof`` cut
+       short
      - ``otl/tx_striping`` (also ``otl/tx_striping_bursts`` with bursts of
        64 slots and ``otl/tx_striping_ppm``), ``otl/tx_loopback``, the
-       system tests
+       system tests, and the four misplaced-``sof`` tests, which compare
+       every ``lane_tx`` word. After the cut row of ``otl/tx_sof_early`` and
+       ``otl/tx_sof_late`` the 8 slots of the next row must carry all-zero
+       words. ``otl/tx_sof_row_early`` and ``otl/tx_sof_row_late`` cut no
+       row, so the row before the ``sof`` is sent and no slot takes all-zero
+       words.
    * - ``lane_tx`` exactly ``TX_LATENCY`` + 3 cycles after its slot
      - ``otl/tx_latency_sweep`` (a constant depth at latencies 0, 1, 17, 63
-       and 5), the constant-delay check of ``tb_otl``, the system tests
-       (13 + 3 on every word)
+       and 5), ``otl/tx_latency_traffic``, the per-word check of ``tb_otl``
+       with the latency in use for each slot, the system tests (13 + 3 on
+       every word)
+   * - A new ``TX_LATENCY`` taken in a cycle in which no earlier slot awaits
+       its word, words on their way keeping the old latency
+     - ``otl/tx_latency_traffic``. With the slots running it writes 9 (from
+       4), then 2 while the words of the last slots before a gap are in
+       flight, 0, 63 (taken in the cycle of the write, because no word waits
+       at latency 0), 17 and 1 before a take (only 1 is taken), and 5. It
+       ends with a change to 4 with the slots stopped. After a slot gap one
+       cycle shorter than the latency in use the testbench takes nothing,
+       and after a gap of exactly that latency it takes the new value at the
+       next slot. The block must agree in every word: each ``otu_tx`` word
+       is answered with the latency in use for its slot, no transmit sticky
+       bit or event pulse may appear, and every ``lane_tx`` word is compared
+       at that latency plus 3. The testbench must count one take for each
+       of the seven changes.
    * - Register map, reset values, access types, PSLVERR and ``pstrb``
-     - ``otl/alarm_regs``
+     - ``otl/alarm_regs``, ``otl_narrow/alarm_regs`` (``BUILD`` reads
+       0x00000308)
    * - Sticky bits, masks, ``IRQ_SUMMARY`` and ``irq``
      - ``otl/alarm_irq`` (``irq`` two cycles after an OOMFAS edge and in the
        cycle after the PREADY of a clear or mask write that removes the last
@@ -988,8 +1034,22 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        ``otl/alarm_reset`` (a strobe in cycle 0 latches in the first cycle
        after the walk), ``otl/alarm_irq``, ``otl/mut_counter_carry`` (latch
        cycles two cycles after, in the cycle of and one cycle before the error
-       pulses of a stopped lane), and every strobe of the clean system runs
-       (all counts zero)
+       pulses of a stopped lane), ``otl/alarm_latch_stop`` (two physical lanes
+       stopped in turn, with latches from two cycles before to two cycles
+       after the error pulses of each of five stopped periods), and every
+       strobe of the clean system runs (all counts zero). Every latch of
+       ``otl/mut_counter_carry`` and ``otl/alarm_latch_stop`` must also equal
+       the model's.
+   * - Error counters saturate at all ones, and each latch counts from zero
+     - ``otl_narrow/alarm_counter_saturation``. Four logical lanes get errors
+       between two strobes. Three of them end with 254, 255 and 256 errors,
+       each count in a different kind on each lane, and the fourth has an LLM
+       and an MFAS error in every one of 319 lane frames and 256 FAS errors
+       (four in every five lane frames, since five in a row enter OOF).
+       Every counter of every position must read the model's latch, the
+       count of the checked error pulses and the planned count saturated at
+       255, and nine of them must read all ones. In the next interval the
+       same lanes get 0 to 6 errors of each kind, which must read exactly.
    * - Reset and quiet ports
      - the reset assertion of ``tb_otl``, ``otl/alarm_reset`` (three resets
        in traffic with every input active and an APB access in cycle 0),
@@ -1061,10 +1121,15 @@ cycle or where a reading moves in steps.
      - ``irq`` follows a status change by two cycles, which the checker does
        not model. ``otl/alarm_irq`` times its edges exactly.
    * - Latched counters against the alarm model
-     - compared only for strobes placed away from lane frame decisions
-     - An error within the margins above could fall on either side of the
-       latch. The counters are always compared with the design's own checked
-       pulses.
+     - compared unless the pulse window of an error (16 cycles before to 48
+       after its decision) straddles the latch or the latch before it
+     - The model counts each error by the cycle of its pulse, and an error
+       in such a window could fall on either side of the latch. The
+       specification gives no delay for the errors of a stopped period, so
+       their pulses, of every kind and position, are held to one fixed
+       offset to the model's period, taken from the first one seen. Their
+       cycle is then exact and no window applies to them. Every latch is
+       also compared with the block's own checked pulses.
    * - Lane cut in ``tb_system``
      - the bounds of ``dv/system/tb/README.md``
      - The bank fill at the cut is not known.
@@ -1088,10 +1153,11 @@ Four readings of the specification were chosen by the testbenches.
   period that declares OOF, as the framer's reference model does, and it
   accepts both readings of a tick in the cycle of the edge that starts an
   integration.
-* The transmit lane model takes ``lane_tx`` from a misplaced ``sof`` to the
-  next full block row as undefined and does not compare it. The
-  specification asks for all-zero lane words there, so that rule is not
-  checked.
+* ``tb_otl`` takes a slot's word as awaited up to and including the cycle
+  in which it is due, so a new ``TX_LATENCY`` is taken at the earliest in
+  the cycle after the last word due under the old one. This follows from
+  :doc:`interface`, where a take with the slots running waits for a gap of
+  at least the old latency.
 
 OTL cover points
 ----------------
@@ -1102,9 +1168,10 @@ by ``tb_otl``. They look only at the ports of ``bdo_otl_top`` and at the nets
 between its units, so they do not depend on how the units are built. Their names are
 listed after the framer's in ``dv/coverage/cover_points.txt`` with the prefix
 ``u_otl_cover.``, and the report reads them below ``tb_otl.u_dut``.
-``make coverage`` fails if one of them is never hit by the tests of
-``dv/tests/otl.list`` and ``dv/coverage/exclusions.tsv`` does not exclude it
-with a reason. ``tb_system`` does not bind them.
+``make coverage`` fails if one of them is hit by no test of
+``dv/tests/otl.list`` or ``dv/tests/otl_narrow.list`` and
+``dv/coverage/exclusions.tsv`` does not exclude it with a reason.
+``tb_system`` does not bind them.
 
 Lane alarm edges count on any receive position. Leaving the reset state
 (OOF and OOR on every position, OOL) is not counted as an edge. The latch of
@@ -1151,7 +1218,7 @@ cover module follows them from ``one_second`` with the latch rules of
    * - ``c_error_in_latch_cycle``
      - A lane error pulse in a latch cycle, which that latch counts
    * - ``c_counter_read_saturated``
-     - A counter read that returns all ones. Excluded, see below
+     - A counter read that returns all ones, reached in the narrow build
    * - ``c_pslverr_unmapped_read``, ``c_pslverr_unmapped_write``,
        ``c_pslverr_position_beyond``, ``c_pslverr_read_only_write``
      - PSLVERR for a read and for a write of an offset outside the map, for
@@ -1165,12 +1232,12 @@ cover module follows them from ``one_second`` with the latch rules of
    * - ``c_access_in_cycle_0``
      - An APB access phase in cycle 0 after a reset
 
-``c_counter_read_saturated`` is the one OTL cover point excluded. A 16-bit
-counter of the default build reaches all ones only after 65,535 counted lane
-frames with its error, which is at least 535 million cycles at one lane word
-a cycle. A stopped lane does not shorten this, because it gives at most five
-errors of each kind before OOF ends the count. No test runs that long, so the
-saturation of the OTL error counters is not simulated.
+A 16-bit counter of the default build reaches all ones only after 65,535
+counted lane frames with its error, which is at least 535 million cycles at
+one lane word a cycle. A stopped lane does not shorten this, because it
+gives at most five errors of each kind before OOF ends the count.
+``c_counter_read_saturated`` is therefore reached in the narrow build, where
+all ones is 255 (``otl_narrow/alarm_counter_saturation``).
 
 OTL known gaps
 --------------
@@ -1184,11 +1251,12 @@ checks are not made.
   added while aligned) are tested with no gap difference between the
   physical lanes. Skews of 81 to 86 lane words at the start row, where the
   outcome depends on the write schedule, are not tested.
-* ``TX_LATENCY`` is changed only after the slots have stopped, so a change
-  with words in flight is not tested. A missing word is never word 0, and
-  each ``sof`` test moves one ``sof``.
-* The error counters never saturate, and no configuration other than the
-  default is simulated.
+* A missing word is never word 0, and each ``sof`` test moves one ``sof``.
+* Only the default configuration and the narrow build with 8-bit error
+  counters are simulated. The 16-bit counters of the default build never
+  reach all ones in simulation, no other counter width is simulated, and
+  ``RESTORE`` and ``INSERT`` are simulated only with their default reset
+  values.
 * ``irq`` after a mask write that enables a sticky bit already set is
   checked only within 12 cycles of the write (``otl/alarm_irq``) and after 4
   cycles (``otl/alarm_regs``), not in the cycle after its PREADY.
@@ -1206,8 +1274,8 @@ Coverage
 
 ``make coverage`` ties the tests of ``make test`` to the code of both
 blocks. Every testbench (the unit testbenches, the formal harnesses,
-``tb_top`` in three builds, ``tb_otl`` and ``tb_system``) is built with
-Verilator line and user coverage
+``tb_top`` in three builds, ``tb_otl`` in two and ``tb_system``) is built
+with Verilator line and user coverage
 (``--coverage-line --coverage-user --coverage-per-instance``) by
 ``scripts/run_tests.sh -c``, which gives every test its own data file. The
 files of the passing tests are merged, and the report gives lines and branches
@@ -1253,9 +1321,8 @@ toggle coverage is not collected.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per source
 range or cover point with its reason. A cover-point row has ``cover`` in the
-file column, the point's name as its first text and ``-`` as its last. One
-cover point is excluded, ``u_otl_cover.c_counter_read_saturated``
-(`OTL cover points`_). Source ranges are of four kinds:
+file column, the point's name as its first text and ``-`` as its last. No
+cover point is excluded at present. Source ranges are of four kinds:
 
 * the assertion section at the end of a module, inside ``ifndef
   SYNTHESIS``;
