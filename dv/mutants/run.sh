@@ -39,13 +39,12 @@ if command -v ccache >/dev/null; then
 fi
 
 # ROWS OF THE SELECTED UNITS
-# The eqy proofs go first, because one of them runs for about 20 minutes.
 rows=$out/rows.tsv
 awk -F'\t' -v units="$units" '
   /^#/ || NF == 0 { next }
   !header++ { next }
-  units ~ /^ *$/ || index(units, " " $2 " ") { print ($9 ~ /^equivalent/ ? 0 : 1) "\t" $0 }
-' "$table" | sort -s -t $'\t' -k1,1n | cut -f2- >"$rows"
+  units ~ /^ *$/ || index(units, " " $2 " ") { print }
+' "$table" >"$rows"
 if [[ ! -s $rows ]]; then
   echo "no mutants for units:${units% }"
   echo "0 passed, 1 failed"
@@ -65,8 +64,8 @@ if [[ ${#tests[@]} -gt 0 ]]; then
 fi
 
 # MUTANTS
-# A mutant keeps its logs only, because 66 testbench builds and the eqy
-# partitions would otherwise fill tens of gigabytes.
+# A mutant keeps its logs only, because 66 testbench builds would otherwise
+# fill tens of gigabytes.
 outcome=$out/outcome.tsv
 rm -rf "$out/outcome"
 mkdir -p "$out/outcome"
