@@ -1,11 +1,6 @@
 // Cover points of the test plan, bound into the design under test.
 
-`define BDO_COVER(name, expr) \
-  name : cover property (@(posedge clk) disable iff (!rst_n) (expr));
-
-`define BDO_COVER_EDGES(name, expr) \
-  c_``name``_declared : cover property (@(posedge clk) disable iff (!rst_n) $rose(expr)); \
-  c_``name``_cleared : cover property (@(posedge clk) disable iff (!rst_n) $fell(expr));
+`include "bdo_cover_macros.svh"
 
 module bdo_cover_top
   import bdo_pkg::*;

@@ -1,11 +1,6 @@
 // Cover points of the OTL4.4 test plan, bound into bdo_otl_top.
 
-`define BDO_OTL_COVER(name, expr) \
-  name : cover property (@(posedge clk) disable iff (!rst_n) (expr));
-
-`define BDO_OTL_COVER_EDGES(name, expr) \
-  c_``name``_declared : cover property (@(posedge clk) disable iff (!rst_n) $rose(expr)); \
-  c_``name``_cleared : cover property (@(posedge clk) disable iff (!rst_n) $fell(expr));
+`include "bdo_cover_macros.svh"
 
 module bdo_otl_cover
   import bdo_pkg::*;
@@ -205,66 +200,66 @@ module bdo_otl_cover
   always_ff @(posedge clk) traffic_q <= rst_n && block_status.aligned && transmit_left_q != '0;
 
   // LANE ALARMS
-  `BDO_OTL_COVER(c_oof_declared, alarm_rise.oof)
-  `BDO_OTL_COVER(c_oof_cleared, alarm_fall.oof)
-  `BDO_OTL_COVER(c_lof_declared, alarm_rise.lof)
-  `BDO_OTL_COVER(c_lof_cleared, alarm_fall.lof)
-  `BDO_OTL_COVER(c_oor_declared, alarm_rise.oor)
-  `BDO_OTL_COVER(c_oor_cleared, alarm_fall.oor)
-  `BDO_OTL_COVER(c_lor_declared, alarm_rise.lor)
-  `BDO_OTL_COVER(c_lor_cleared, alarm_fall.lor)
-  `BDO_OTL_COVER(c_oollm_declared, alarm_rise.oollm)
-  `BDO_OTL_COVER(c_oollm_cleared, alarm_fall.oollm)
-  `BDO_OTL_COVER(c_oomfas_declared, alarm_rise.oomfas)
-  `BDO_OTL_COVER(c_oomfas_cleared, alarm_fall.oomfas)
-  `BDO_OTL_COVER(c_number_withdrawn_in_frame, withdrawn_in_frame)
+  `BDO_COVER(c_oof_declared, alarm_rise.oof)
+  `BDO_COVER(c_oof_cleared, alarm_fall.oof)
+  `BDO_COVER(c_lof_declared, alarm_rise.lof)
+  `BDO_COVER(c_lof_cleared, alarm_fall.lof)
+  `BDO_COVER(c_oor_declared, alarm_rise.oor)
+  `BDO_COVER(c_oor_cleared, alarm_fall.oor)
+  `BDO_COVER(c_lor_declared, alarm_rise.lor)
+  `BDO_COVER(c_lor_cleared, alarm_fall.lor)
+  `BDO_COVER(c_oollm_declared, alarm_rise.oollm)
+  `BDO_COVER(c_oollm_cleared, alarm_fall.oollm)
+  `BDO_COVER(c_oomfas_declared, alarm_rise.oomfas)
+  `BDO_COVER(c_oomfas_cleared, alarm_fall.oomfas)
+  `BDO_COVER(c_number_withdrawn_in_frame, withdrawn_in_frame)
 
   // LANE ERRORS AND STOPPED LANES
-  `BDO_OTL_COVER(c_fas_error, error_kinds.fas)
-  `BDO_OTL_COVER(c_llm_error, error_kinds.llm)
-  `BDO_OTL_COVER(c_mfas_error, error_kinds.mfas)
-  `BDO_OTL_COVER(c_stopped_period, stop_tick != '0)
-  `BDO_OTL_COVER(c_stopped_period_in_frame, stopped_in_frame)
+  `BDO_COVER(c_fas_error, error_kinds.fas)
+  `BDO_COVER(c_llm_error, error_kinds.llm)
+  `BDO_COVER(c_mfas_error, error_kinds.mfas)
+  `BDO_COVER(c_stopped_period, stop_tick != '0)
+  `BDO_COVER(c_stopped_period_in_frame, stopped_in_frame)
 
   // BLOCK ALARMS
-  `BDO_OTL_COVER(c_duplicate, $rose(duplicate))
-  `BDO_OTL_COVER_EDGES(ool, block_status.ool)
-  `BDO_OTL_COVER_EDGES(lol, block_status.lol)
-  `BDO_OTL_COVER_EDGES(high_skew, block_status.high_skew)
-  `BDO_OTL_COVER(c_lol_by_duplicate, block_status.lol && duplicate)
-  `BDO_OTL_COVER(c_lol_by_oollm, block_status.lol && any_oollm && !duplicate)
-  `BDO_OTL_COVER(c_lol_by_timer, lol_by_timer)
+  `BDO_COVER(c_duplicate, $rose(duplicate))
+  `BDO_COVER_EDGES(ool, block_status.ool)
+  `BDO_COVER_EDGES(lol, block_status.lol)
+  `BDO_COVER_EDGES(high_skew, block_status.high_skew)
+  `BDO_COVER(c_lol_by_duplicate, block_status.lol && duplicate)
+  `BDO_COVER(c_lol_by_oollm, block_status.lol && any_oollm && !duplicate)
+  `BDO_COVER(c_lol_by_timer, lol_by_timer)
 
   // LLM OPTIONS
-  `BDO_OTL_COVER(c_llm_restore_off, otu_rx.valid && otu_rx.sof && !ctrl.llm_restore)
-  `BDO_OTL_COVER(c_llm_insert_off, otu_tx.valid && otu_tx.sof && !ctrl.llm_insert)
+  `BDO_COVER(c_llm_restore_off, otu_rx.valid && otu_rx.sof && !ctrl.llm_restore)
+  `BDO_COVER(c_llm_insert_off, otu_tx.valid && otu_tx.sof && !ctrl.llm_insert)
 
   // TRANSMIT INTERFACE ERRORS
-  `BDO_OTL_COVER(c_tx_missing, tx_events.missing)
-  `BDO_OTL_COVER(c_tx_unexpected, tx_events.unexpected)
-  `BDO_OTL_COVER(c_tx_sof_error, tx_events.sof_error)
+  `BDO_COVER(c_tx_missing, tx_events.missing)
+  `BDO_COVER(c_tx_unexpected, tx_events.unexpected)
+  `BDO_COVER(c_tx_sof_error, tx_events.sof_error)
 
   // ERROR COUNTERS
-  `BDO_OTL_COVER(c_counters_latched, latch)
-  `BDO_OTL_COVER(c_strobe_held_by_walk, strobe_q && walk_left_q != '0)
-  `BDO_OTL_COVER(c_error_in_latch_cycle, latch && error_kinds != '0)
-  `BDO_OTL_COVER(c_counter_read_saturated, counter_read && apb_rsp.prdata == COUNT_MAX)
+  `BDO_COVER(c_counters_latched, latch)
+  `BDO_COVER(c_strobe_held_by_walk, strobe_q && walk_left_q != '0)
+  `BDO_COVER(c_error_in_latch_cycle, latch && error_kinds != '0)
+  `BDO_COVER(c_counter_read_saturated, counter_read && apb_rsp.prdata == COUNT_MAX)
 
   // PSLVERR KINDS
-  `BDO_OTL_COVER(c_pslverr_unmapped_read, slave_error && !apb_req.pwrite && !position_beyond)
-  `BDO_OTL_COVER(c_pslverr_unmapped_write,
+  `BDO_COVER(c_pslverr_unmapped_read, slave_error && !apb_req.pwrite && !position_beyond)
+  `BDO_COVER(c_pslverr_unmapped_write,
                  slave_error && apb_req.pwrite && !position_beyond && !read_only)
-  `BDO_OTL_COVER(c_pslverr_position_beyond, slave_error && position_beyond)
-  `BDO_OTL_COVER(c_pslverr_read_only_write, slave_error && apb_req.pwrite && read_only)
+  `BDO_COVER(c_pslverr_position_beyond, slave_error && position_beyond)
+  `BDO_COVER(c_pslverr_read_only_write, slave_error && apb_req.pwrite && read_only)
 
   // INTERRUPT
-  `BDO_OTL_COVER_EDGES(irq, irq)
+  `BDO_COVER_EDGES(irq, irq)
 
   // RESET
   // Reset itself disables the other points, so this one has no disable clause.
   c_reset_in_traffic :
   cover property (@(posedge clk) !rst_n && traffic_q);
-  `BDO_OTL_COVER(c_access_in_cycle_0, !running_q && apb_req.psel && apb_req.penable)
+  `BDO_COVER(c_access_in_cycle_0, !running_q && apb_req.psel && apb_req.penable)
 
 endmodule
 
@@ -289,5 +284,5 @@ bind bdo_otl_top bdo_otl_cover #(
     .irq         (irq)
 );
 
-`undef BDO_OTL_COVER
-`undef BDO_OTL_COVER_EDGES
+`undef BDO_COVER
+`undef BDO_COVER_EDGES
