@@ -4,11 +4,12 @@ Beidaihe-OTN holds two blocks for one client port of a 100G muxponder, both in
 SystemVerilog on one core clock of 2.5 ns and written for the ASAP7 flow:
 
 - `bdo_top`, an OTU4 framer and ODU4 overhead processor for both directions
-  on a 320-bit word. Release 1.0 of the framer passed `make pnr`; the RTL has
-  changed since by the two fixes listed under its results.
+  on a 320-bit word.
 - `bdo_otl_top`, an OTL4.4 multilane receiver and transmitter that carries
-  the OTU4 over 20 logical lanes on four physical lanes. It runs at its top
-  level with the tests below and has not been laid out yet.
+  the OTU4 over 20 logical lanes on four physical lanes.
+
+The ID registers of both blocks read release 1.1. Release 1.1 is not closed
+yet: the OTL block has not been laid out (see the known issues).
 
 Each block has its own package, configuration struct, register block and C
 header. They share the reset synchronizer, clock-gate and RAM wrappers.
@@ -124,14 +125,14 @@ the data of those tests.
 | `make lint` | Verilator `-Wall` and slang on the three framer builds and the OTL block |
 | `make elab` | Yosys reads each build and fails on latches, loops and bad drivers |
 | `make formal` | SymbiYosys proofs of the framer's aligner, slot service and RAM arbiter, and of the OTL lane's in-frame rule and the deskew's chunk order |
-| `make test` | unit testbenches, the formal harnesses in Verilator, the framer testbench on `dv/tests/top.list`, the OTL testbench on `dv/tests/otl.list`, the system testbench on `dv/tests/system.list`, and the mutants of the units named in `CI_MUTANT_UNITS` |
-| `make coverage` | line, branch and cover-point coverage of every test, failing below 90% or on a cover point neither hit nor excluded |
+| `make test` | unit testbenches, the formal harnesses in Verilator, the framer testbench on `dv/tests/top.list`, the OTL testbench on `dv/tests/otl.list` and, with 8-bit error counters, on `dv/tests/otl_narrow.list`, the system testbench on `dv/tests/system.list`, and the mutants of the units named in `CI_MUTANT_UNITS` |
+| `make coverage` | line, branch and cover-point coverage of every test, failing when any RTL file or the whole is below 90% of its lines or branches, or on a cover point neither hit nor excluded |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make model` | the Rumur model of the OTL deskew (`dv/murphi`, Debian package rumur, outside CI) |
-| `make synth` | OpenROAD flow synthesis on ASAP7 of the three framer builds and the OTL block, with area and pre-placement timing |
+| `make synth` | OpenROAD flow synthesis on ASAP7 of the three framer builds and the OTL block, with area, the OTL area per unit and pre-placement timing |
 | `make breakdown` | the two SM/PM builds and the OTL block synthesized with the hierarchy kept, for per-module areas |
-| `make pnr` | placement and routing of the default framer build, whole, with the figures read by `syn/pnr_report.py` (outside CI) |
-| `make netlist-sim` | the default framer build's netlist from `make synth` in Icarus, from an all-X start, in loopback (outside CI) |
+| `make pnr` | placement and routing of the default framer build, whole, then of the OTL block unit by unit (`make pnr-otl`), with the figures of both read by `syn/pnr_report.py` (outside CI) |
+| `make netlist-sim` | the netlists of the default framer build and of the OTL block from `make synth` in Icarus, each from an all-X start, the framer in loopback and the OTL block in loopback through lane skew (outside CI) |
 
 Simulation uses Verilator 5.052 and Icarus Verilog 13. Synthesis and layout
 use the OpenROAD flow named by `FLOW_HOME`. A test that fails because of the
@@ -144,42 +145,41 @@ its reason.
 |---|---|---|
 | receive latency, line word to client word | 6 cycles at all 40 offsets | `make test` (rx_align_offsets) |
 | transmit latency, slot to line_tx | L + 3 cycles | `make test` (tx_latency_*) |
-| total cell area, default build | 6,144.6 um2 (5,223.3 standard cells, 921.4 macros) | `make synth` |
-| total cell area, SM/PM with TCM1-6 | 5,126.4 um2 (4,310.4 standard cells, 816.0 macros) | `make synth` |
-| total cell area, SM/PM only | 4,508.4 um2 (4,148.9 standard cells, 359.6 macros) | `make synth` |
+| total cell area, default build | 6,188.7 um2 (5,267.4 standard cells, 921.4 macros) | `make synth` |
+| total cell area, SM/PM with TCM1-6 | 5,112.2 um2 (4,296.2 standard cells, 816.0 macros) | `make synth` |
+| total cell area, SM/PM only | 4,497.7 um2 (4,138.1 standard cells, 359.6 macros) | `make synth` |
 | TCM1-6 area ratio in total cell area, target at most 1.15 | 1.137, met | `make synth` |
-| TCM1-6 area ratio in standard-cell area | 1.039 (reported beside the target, not instead of it) | `make synth` |
-| worst setup slack at 2.5 ns, slow corner, before placement | +1,207.8 ps (default build), +1,231.8 ps and +1,334.8 ps (the SM/PM builds); the released-reset data paths +1,677.9 ps (default) | `make synth` |
-| line coverage of rtl/, both blocks, exclusions in dv/coverage/ | 99.0% (2,798 of 2,826) | `make coverage` |
-| branch coverage of rtl/, both blocks | 99.6% (1,043 of 1,047) | `make coverage` |
-| cover points hit | 188 of 188, none excluded | `make coverage` |
+| TCM1-6 area ratio in standard-cell area | 1.038 (reported beside the target, not instead of it) | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, before placement | +1,171.0 ps (default build), +1,173.9 ps and +1,294.8 ps (the SM/PM builds); the released-reset data paths +1,656.8 ps (default) | `make synth` |
+| line coverage of rtl/, both blocks, exclusions in dv/coverage/ | 99.8% (2,797 of 2,804); every file at least 90%, the lowest `bdo_tx_stage.sv` at 91.5% | `make coverage` |
+| branch coverage of rtl/, both blocks | 99.8% (1,045 of 1,047); every file at least 98.9% | `make coverage` |
+| cover points hit, both blocks | 233 of 233 (188 of the framer, 45 of the OTL block), none excluded | `make coverage` |
 | mutants (deliberate test bugs), 30 rows, half in control logic | 27 killed, 2 proved equivalent with eqy, 1 waived with its reason (M027) | `make mutants` |
-| layout of the default build of release 1.0, placed and routed whole | 40,610 standard cells, 39,437 nets routed, 0 unrouted, 0 router DRC violations | `make pnr` |
-| worst setup and hold slack at 2.5 ns of release 1.0, slow corner (WC), after routing | +910.9 ps and +62.3 ps | `make pnr` |
-| worst setup and hold slack at 2.5 ns of release 1.0, fast corner (BC), after routing | +1,431.4 ps and +12.5 ps | `make pnr` |
-| total cell area of the default build of release 1.0 after layout | 6,429.3 um2 (5,507.9 standard cells), 42.2% utilization | `make pnr` |
-| layout run time and peak memory on 8 cores, release 1.0 | 117 minutes, 16.0 GB | `make pnr` |
-| netlist simulation of the default build of release 1.0, loopback from an all-X start | passes (30 transmit frames, every control output known from reset exit) | `make netlist-sim` |
+| layout of the default build, placed and routed whole | 41,125 standard cells and 4 macros, 39,958 nets routed, 0 unrouted, 0 router DRC violations | `make pnr` |
+| worst setup and hold slack at 2.5 ns, slow corner (WC), after routing | +751.1 ps and +55.6 ps | `make pnr` |
+| worst setup and hold slack at 2.5 ns, fast corner (BC), after routing | +1,417.9 ps and +0.6 ps | `make pnr` |
+| worst recovery and removal slack of the asynchronous resets after clock-tree synthesis | +1,524.8 ps and +124.4 ps (WC), +2,011.1 ps and +57.0 ps (BC) | `make pnr` |
+| total cell area of the default build after layout | 6,504.3 um2 (5,583.0 standard cells), 42.1% utilization | `make pnr` |
+| layout run time and peak memory on 8 cores, shared with other work | 161 minutes, 16.0 GB | `make pnr` |
+| netlist simulation of the default build, loopback from an all-X start | passes (30 transmit frames in 13,649 cycles, every control output known from reset exit) | `make netlist-sim` (netlist-sim-framer) |
 
-The layout and netlist-simulation figures belong to release 1.0. Since then
-two framer fixes changed the RTL: a mid-frame line stop no longer costs the
-later rows' trails their frame (a pass runs only for a pending one-second
-strobe, and no pass starts a new frame), and a new client latency is taken at
-the next request of word 0 of row 1 at the latest. Their synthesis figures
-are above. `make pnr` and `make netlist-sim` have not been run again on them.
-
-The release 1.0 layout took the synthesis config and SDC, with separate
-minimum and maximum delays on every port, counted from the clock as it
-reaches the registers. The slack figures include the recovery and removal
-checks of the asynchronous resets after clock-tree synthesis. The only timing
-exception is the false path from the `rst_n` port, whose release is timed from
-the reset synchronizer onward. The fast-corner hold margin was the smallest
-figure. Its worst path ends at a register-file macro, whose clock pin sees
-more clock delay than the flops that launch into it.
+The layout took the synthesis config and SDC, with separate minimum and
+maximum delays on every port, counted from the clock as it reaches the
+registers. The recovery and removal checks of the asynchronous resets are
+timed after clock-tree synthesis, are part of the setup and hold figures, and
+are also given apart. The only timing exception is the false path from the
+`rst_n` port, whose release is timed from the reset synchronizer onward. The
+fast-corner hold margin is the smallest figure, and it is thin. Its worst path
+ends at a register-file macro of the RAM arbiter, whose clock pin sees more
+clock delay than the flops that launch into it, as in release 1.0 (+12.5 ps
+then). The recovery and removal lines come from the flow's report step run
+once more on the finished layout, because the final report script gained
+them while the layout ran.
 
 The area target is met by a small margin. Changes of a few cells move the
-flat synthesis by about 20 um2 in either direction, which is about 0.005 of
-the ratio.
+flat synthesis by 20 to 45 um2 in either direction (the new ID constant
+alone moved the default build by 44 um2), which is up to about 0.01 of the
+ratio.
 
 The TCM1-6 increment over the SM/PM-only build, measured per step at release
 1.0, is below. The first column is the first synthesis (hierarchical run of
@@ -214,20 +214,18 @@ after each step in turn.
 | skew between logical lanes, target at least 126 lane bytes (180 ns) | the exact stream word for word with 126 to 128 lane bytes of skew, each lane in turn leading or lagging, random lane maps, bit offsets and gaps; 160 lane bytes from reset and 220 after a step while aligned in the capacity tests | `make test` (otl/rx_skew_sweep, otl/rx_skew_inside, otl/rx_skew_step_inside) |
 | skew beyond the capacity | no word, one alignment loss event and LOL, held for 60 frames | `make test` (otl/rx_skew_beyond, otl/rx_skew_step_beyond) |
 | receive latency, from the cycle in which the word and every earlier word have all their lane words, target under 40 cycles | 8 to 25 cycles over every word of the otl/rx_* and otl/alarm_* tests | `make test` (every otl/rx_* test checks each word) |
-| transmit latency, lane_tx_slot to lane_tx | `TX_LATENCY` + 3 cycles under every slot pattern | `make test` (otl/tx_striping_*, otl/tx_latency_sweep) |
-| alarms and error counters | every lane and block alarm edge in the model's lane frame or frame period, every latched count equal to the model's | `make test` (otl/alarm_*) |
+| transmit latency, lane_tx_slot to lane_tx | `TX_LATENCY` + 3 cycles under every slot pattern, checked for every word against the latency in use | `make test` (otl/tx_striping_*, otl/tx_latency_sweep, otl/tx_latency_traffic) |
+| alarms and error counters | every lane and block alarm edge in the model's lane frame or frame period, every latched count equal to the model's outside the error-pulse tolerance, counters saturating at all ones with 8-bit counters | `make test` (otl/alarm_*, otl_narrow/alarm_counter_saturation) |
 | framer transmit, FEC model, OTL transmit, skew, OTL receive, framer receive | zero errors and no defect in both blocks; a lane cut takes the framer into dLOF and this block into LOL in the predicted frames, and both recover | `make test` (system/*) |
 | proofs at a small size | a lane never declares IF without its two good FAS (lane frame of 16 words, k-induction of length 4); no chunk is read before it is written or after it is overwritten, and every finished chunk is written within four cycles (3 block rows a frame, 2 blocks a lane, k-induction of depth 4) | `make formal` |
 | deskew model | no read before write or after overwrite, frame order, no loss within the capacity; 5,740 states at 3 lanes, 4 blocks a lane | `make model` |
-| total cell area | 16,463.6 um2 (14,003.6 standard cells, 2,460.0 macros) | `make synth` |
-| worst setup slack at 2.5 ns, slow corner, before placement | +1,134.7 ps; the released-reset data paths +1,664.0 ps | `make synth` |
-| area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,994.4 um2; reorder 3,864.8; deskew 1,622.1 and ten 64x64 banks 2,293.2; transmitter 3,621.7; registers 620.8 with the two 64x20 counter macros; frame timer 92.3 | `make breakdown` |
-| line and branch coverage of the OTL units | rx_lane 100% and 100%, rx_timer 100% and 100%, rx_reorder 100% and 100%, rx_deskew 91.7% and 98.8%, tx 100% and 100%, regs 99.3% and 97.8% | `make coverage` |
+| total cell area | 16,413.2 um2 (13,953.3 standard cells, 2,460.0 macros), about 108,000 cells | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, before placement | +1,034.8 ps; the released-reset data paths +1,632.9 ps | `make synth` |
+| area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,994.4 um2 (39,878 cells); reorder 3,864.8 (33,435); deskew 3,915.4 with its ten 64x64 banks (15,182); transmitter 3,607.5 (21,987); registers 620.1 with the two 64x20 counter macros (3,522); frame timer 92.3 (648) | `make synth` |
+| line and branch coverage of the OTL units | rx_lane, rx_timer, rx_reorder, rx_deskew and tx 100% and 100%; regs 99.7% and 98.9% | `make coverage` |
 | mutants (deliberate test bugs), 30 rows across the OTL units, half in control logic | 27 killed, 1 proved equivalent with eqy (M052), 2 waived with their reasons (M046, M059) | `make mutants` |
-
-The coverage figures come from the last `.ci/run` before one testbench
-assertion of the framer's trail engine was corrected. In that run
-`system/system_lane_cut` stopped on the assertion and its data is not counted.
+| netlist simulation, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start | passes: 23 frames (9,539 words) compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
+| layout of the frame timer unit alone, the first unit of the flow, as a check of the layout config | 848 standard cells, 747 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,270.5 and +50.4 ps (WC), +1,395.6 and +49.3 ps (BC); recovery and removal +1,270.5 and +59.5 ps (WC), +1,395.6 and +53.9 ps (BC) | `make pnr-otl OTL_UNITS=bdo_otl_rx_timer` |
 
 The reorder's area is the 20 x 20 crossbar of lane words with their tags and
 the gather and hold flops of every lane. The transmitter's is its two block
@@ -276,47 +274,50 @@ Framer:
   with their RTL, so they share its reading of the specification. The
   top-level testbench, its model and the scrambler testbench were written
   separately.
+- The fast-corner hold slack after layout is +0.6 ps, on a path into a
+  register-file macro of the RAM arbiter. It is met, but a small change of
+  the clock tree can take it negative.
 
 Both blocks:
 
-- `.ci/run` takes close to an hour on an 8-core machine, against the aim of
-  half an hour. The mutants take the longest: the eqy proof of M052 alone
-  runs about 20 minutes, because the transmit buffer splits into thousands of
-  partitions.
+- `.ci/run` took 41 minutes on an 8-core machine that was also running a
+  layout and a synthesis, against the aim of half an hour. It has not been
+  timed on an idle machine.
 
 OTL4.4 block:
 
-- The block has not been placed and routed, and its netlist has not been
-  simulated. Its synthesis figures above are before placement.
+- The block has not been laid out. At about 108,000 cells it is laid out
+  unit by unit (`make pnr-otl`), one receive lane standing for the 20. Only
+  the frame timer has been run through that flow so far, as a check of the
+  config. The unit budgets of 500 ps in and out do not add up to the clock
+  period, so a path from one unit into the next is timed whole only before
+  placement, and the top's wiring and reset synchronizer are not laid out.
 - A new `TX_LATENCY` is taken only in a cycle with no word in flight, as the
   framer's client latency was before its fix, so it waits for the slots to
   stop. The latency is the sum of the framer's transmit latency and the FEC
   encoder's delay, which change together only with the line stopped.
 - `LANE_SKEW` moves in steps of four lane words (one chunk), so high skew can
   rise up to four lane words before the skew seen at the ports passes the
-  threshold. The testbenches compare the skew only to that step.
-- `FRAME_CTRL` accepts a period of 0, which the lane timer counts as 1,024
-  cycles.
+  threshold. The testbenches compare the skew only to that step. High skew
+  has no hysteresis, so a skew within one step of the threshold declares and
+  clears it again and again as the gaps move (up to 3,210 times in one
+  `otl/rx_ppm_*` test).
+- `FRAME_CTRL` accepts a period of 0, which `doc/interface.rst` forbids. The
+  lane timer then ticks every 1,024 cycles but takes a lane as stopped only
+  after 32,768 idle cycles instead of 20 periods.
 - The deskew's receive latency share of 24 cycles is argued in the
   specification and seen in simulation (at most 22), not proved. The 110-word
   overflow point once aligned was measured with shared and back-to-back gaps
   only. Two word jumps inside one chunk that restore the word order are not
   detected.
-- Testbench limits: the transmit lane words from a misplaced `sof` to the next
-  full block row are not compared with the all-zero rule; the OTL testbench
-  measures the `lane_tx` latency once per reset, so a test that changes
-  `TX_LATENCY` later keeps it fixed; no word latency is checked while the
-  testbench expects corrupted data; only the default configuration is
-  simulated; the error counters are not driven to saturation in the
-  top-level tests; the lane gap difference of the specification is read as the
-  lag between lanes at any moment.
-- The alarm model marks a counter latch inexact only by looking back at its
-  decisions, so a latch one cycle before a stopped-lane error would count that
-  error differently from the block; `otl/mut_counter_carry` places its strobes
-  around that case, and no other test compares such a latch. The lane unit
-  testbench does not fail on a missing first period tick.
+- Testbench limits: no word latency is checked while the testbench expects
+  corrupted data; only the default configuration and one with 8-bit error
+  counters are simulated; the lane gap difference of the specification is
+  read as the lag between lanes at any moment; a one-second latch that falls
+  within the error-pulse tolerance of an error on a running lane (16 cycles
+  before to 48 after the decision) is compared with the block's own pulses
+  instead of the model. The netlist simulation gives every physical lane the
+  same gaps and at most about 49 lane words of skew.
 - The lane and deskew unit testbenches were written together with their RTL.
   The OTL, system and alarm testbenches and their models were written
   separately from the specification.
-- The OTL block has no cover points in `dv/coverage/cover_points.txt`; its
-  coverage is measured by lines and branches only.
