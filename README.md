@@ -225,7 +225,9 @@ after each step in turn.
 | line and branch coverage of the OTL units | rx_lane, rx_timer, rx_reorder, rx_deskew and tx 100% and 100%; regs 99.7% and 98.9% | `make coverage` |
 | mutants (deliberate test bugs), 30 rows across the OTL units, half in control logic | 27 killed, 1 proved equivalent with eqy (M052), 2 waived with their reasons (M046, M059) | `make mutants` |
 | netlist simulation, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start | passes: 23 frames (9,539 words) compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
-| layout of the frame timer unit alone, the first unit of the flow, as a check of the layout config | 848 standard cells, 747 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,270.5 and +50.4 ps (WC), +1,395.6 and +49.3 ps (BC); recovery and removal +1,270.5 and +59.5 ps (WC), +1,395.6 and +53.9 ps (BC) | `make pnr-otl OTL_UNITS=bdo_otl_rx_timer` |
+| layout of the frame timer unit alone, as a check of the layout config | 848 standard cells, 747 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,270.5 and +50.4 ps (WC), +1,395.6 and +49.3 ps (BC); recovery and removal +1,270.5 and +59.5 ps (WC), +1,395.6 and +53.9 ps (BC) | `make pnr-otl OTL_UNITS=bdo_otl_rx_timer` |
+| layout of one receive lane unit alone, as a check of the layout config | 2,331 standard cells, 2,133 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,301.1 and +63.8 ps (WC), +1,405.7 and +39.6 ps (BC); recovery and removal +1,301.1 and +63.8 ps (WC), +1,405.7 and +50.5 ps (BC); 268.3 um2 at 43.0% | `make pnr-otl OTL_UNITS="bdo_otl_rx_lane bdo_otl_regs"` |
+| layout of the register unit alone with its two 64x20 macros, as a check of the layout config | 4,985 standard cells and 2 macros, 5,161 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,042.5 and +30.3 ps (WC), +1,281.1 and +8.2 ps (BC); recovery and removal +1,042.5 and +41.0 ps (WC), +1,281.1 and +46.4 ps (BC); 718.3 um2 at 45.9% | `make pnr-otl OTL_UNITS="bdo_otl_rx_lane bdo_otl_regs"` |
 
 The reorder's area is the 20 x 20 crossbar of lane words with their tags and
 the gather and hold flops of every lane. The transmitter's is its two block
@@ -288,8 +290,9 @@ OTL4.4 block:
 
 - The block has not been laid out. At about 108,000 cells it is laid out
   unit by unit (`make pnr-otl`), one receive lane standing for the 20. Only
-  the frame timer has been run through that flow so far, as a check of the
-  config. The unit budgets of 500 ps in and out do not add up to the clock
+  the frame timer, one receive lane and the register unit have been run
+  through that flow so far, as checks of the config; the reorder, deskew and
+  transmitter units, about 70,000 of the cells, have not. The unit budgets of 500 ps in and out do not add up to the clock
   period, so a path from one unit into the next is timed whole only before
   placement, and the top's wiring and reset synchronizer are not laid out.
 - A new `TX_LATENCY` is taken only in a cycle with no word in flight, as the
