@@ -188,18 +188,16 @@ def main():
         figures = [sum(1 for c in lines.values() if c), len(lines),
                    sum(1 for c in arms.values() if c), len(arms)]
         totals = [a + b for a, b in zip(totals, figures)]
-        below = [label for label, hit, count in (("lines", figures[0], figures[1]),
-                                                 ("branches", figures[2], figures[3]))
-                 if count and 100.0 * hit / count < GOAL]
+        below = False
+        for label, hit, count in (("lines", figures[0], figures[1]),
+                                  ("branches", figures[2], figures[3])):
+            if count and 100.0 * hit / count < GOAL:
+                below = True
+                errors.append(f"{name}: {label} {percent(hit, count)}% "
+                              f"({hit} of {count}) below the {GOAL:.0f}% goal")
         print(f"{name:28} {figures[0]:>7}/{figures[1]:<7} {percent(figures[0], figures[1]):>6} "
               f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3]):>6}"
               f"{'  below the goal' if below else ''}")
-        if "lines" in below:
-            errors.append(f"{name}: lines {percent(figures[0], figures[1])}% "
-                          f"({figures[0]} of {figures[1]}) below the {GOAL:.0f}% goal")
-        if "branches" in below:
-            errors.append(f"{name}: branches {percent(figures[2], figures[3])}% "
-                          f"({figures[2]} of {figures[3]}) below the {GOAL:.0f}% goal")
         uncovered += [f"{name}:{line} line" for line, c in sorted(lines.items()) if not c]
         uncovered += [f"{name}:{line} {arm} arm" for (line, _, arm), c in sorted(arms.items())
                       if not c]
