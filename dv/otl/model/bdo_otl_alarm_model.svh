@@ -190,6 +190,7 @@ class bdo_otl_alarm_model;
   bit oomfas[OTL_LANES];
   longint anchor_start[OTL_LANES];  // lane frame that accepted the number
   int anchor_llm[OTL_LANES];
+  int counted_frames[OTL_LANES];  // counted lane frames read, stopped periods not included
   alarm_timer_t lof_early[OTL_LANES];
   alarm_timer_t lof_late[OTL_LANES];
   alarm_timer_t lor_early[OTL_LANES];
@@ -272,6 +273,7 @@ class bdo_otl_alarm_model;
       oomfas[p] = 0;
       anchor_start[p] = 0;
       anchor_llm[p] = 0;
+      counted_frames[p] = 0;
       lof_early[p] = '{default: 0};
       lof_late[p] = '{default: 0};
       lor_early[p] = '{default: 0};
@@ -568,6 +570,13 @@ class bdo_otl_alarm_model;
     set_level(oor_level[p], 0);
   endfunction
 
+  // The flywheel steps 20 for every lane frame of words received since the
+  // accepting lane frame, and a stopped period adds no words
+  function int flywheel_llm(input int p, input longint start);
+    longint frames = (start - anchor_start[p]) / LANE_FRAME_BITS;
+    return int'((longint'(anchor_llm[p]) + longint'(OTL_LANES) * frames) % LLM_COUNT);
+  endfunction
+
   function void check_frame(input int p);
     longint start = frame_start[p];
     bit     fas_error;
@@ -584,7 +593,8 @@ class bdo_otl_alarm_model;
                 previous_llm[p] >= int'(LLM_COUNT) ||
                 llm != (previous_llm[p] + OTL_LANES) % int'(LLM_COUNT);
     mfas_error = previous_mfas[p] < 0 || mfas != (previous_mfas[p] + OTL_LANES) % 256;
-    counted_frame(p, fas_error, llm_error, mfas_error, number_of(llm), 0);
+    counted_frames[p]++;
+    counted_frame(p, fas_error, llm_error, mfas_error, llm != flywheel_llm(p, start), 0);
 
     // The lane frame that withdraws a number does not accept one
     if (!oof[p] && was_oor) recover_number(p, llm, start);
@@ -597,13 +607,13 @@ class bdo_otl_alarm_model;
   // A stopped period keeps the flywheel and the previous LLM and MFAS
   function void stopped_period(input int p);
     last_decision[p] = now;
-    if (!oof[p]) counted_frame(p, 1, 1, 1, -1, 1);
+    if (!oof[p]) counted_frame(p, 1, 1, 1, 1, 1);
     else candidate[p] = 0;
   endfunction
 
   // A counted lane frame (the lane was IF before its check)
   function void counted_frame(input int p, input bit fas_error, input bit llm_error,
-                              input bit mfas_error, input int number, input bit stopped);
+                              input bit mfas_error, input bit off_flywheel, input bit stopped);
     if (fas_error) add_error(p, LANE_ERROR_FAS, stopped);
     if (llm_error) add_error(p, LANE_ERROR_LLM, stopped);
     if (mfas_error) add_error(p, LANE_ERROR_MFAS, stopped);
@@ -626,9 +636,9 @@ class bdo_otl_alarm_model;
     set_signal(ALARM_OOLLM, p, oollm[p]);
     set_signal(ALARM_OOMFAS, p, oomfas[p]);
 
-    // Lane number in IR
+    // LLM against the flywheel in IR
     if (!oor[p]) begin
-      if (number != accepted[p]) begin
+      if (off_flywheel) begin
         mismatch_run[p]++;
         if (mismatch_run[p] >= int'(BAD_LANE_FRAMES)) withdraw_number(p);
       end else mismatch_run[p] = 0;

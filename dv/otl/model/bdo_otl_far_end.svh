@@ -19,6 +19,8 @@
 //                               a physical lane sends no valid, and its words
 //                               are lost (stop), kept (pause) or kept and then
 //                               sent back to back until the lane catches up (hold)
+//   drop(p, words)              a physical lane sends no valid until it has lost
+//                               that many words, then sends again
 //   llm_insert                  clear to send OA2 in place of the LLM
 //   gap[p]                      gap pattern of physical lane p
 //   loopback                    lanes carry the words given to loop_push()
@@ -55,6 +57,8 @@ class bdo_otl_far_end extends bdo_otl_rx_source;
   bit                 paused                   [PHY_LANES];
   bit                 held                     [PHY_LANES];
   longint             words_sent               [PHY_LANES];
+  longint             drop_left                [PHY_LANES];
+  longint             drop_end                 [PHY_LANES];  // cycle of the last word dropped
 
   // LOOPBACK
   bit                 loopback;
@@ -133,6 +137,8 @@ class bdo_otl_far_end extends bdo_otl_rx_source;
       paused[p] = 0;
       held[p] = 0;
       words_sent[p] = 0;
+      drop_left[p] = 0;
+      drop_end[p] = NEVER;
       gap[p].restart();
     end
   endfunction
@@ -189,10 +195,17 @@ class bdo_otl_far_end extends bdo_otl_rx_source;
     held[phy] = 1;
   endfunction
 
+  function void drop(input int phy, input longint words);
+    stopped[phy] = 1;
+    drop_left[phy] = words;
+    drop_end[phy] = NEVER;
+  endfunction
+
   function void resume(input int phy);
-    stopped[phy] = 0;
-    paused[phy]  = 0;
-    held[phy]    = 0;
+    stopped[phy]   = 0;
+    paused[phy]    = 0;
+    held[phy]      = 0;
+    drop_left[phy] = 0;
   endfunction
 
   // SENT CONTENT
@@ -327,6 +340,13 @@ class bdo_otl_far_end extends bdo_otl_rx_source;
       if (!ready || !gap[p].next()) continue;
       if (stopped[p]) begin
         void'(phy_word(p, cycle, 0));
+        if (drop_left[p] > 0) begin
+          drop_left[p]--;
+          if (drop_left[p] == 0) begin
+            stopped[p]  = 0;
+            drop_end[p] = cycle;
+          end
+        end
         continue;
       end
       lanes[p].valid = 1'b1;

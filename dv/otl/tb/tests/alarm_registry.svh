@@ -10,6 +10,7 @@ import bdo_otl_pkg::*;
 `include "tests/alarm_regs.svh"
 `include "tests/alarm_irq.svh"
 `include "tests/alarm_reset.svh"
+`include "tests/alarm_flywheel.svh"
 
 `define BDO_ALARM_TEST(CLASS) begin CLASS test = new(name, vif, cfg); return test; end
 
@@ -28,6 +29,9 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_regs": `BDO_ALARM_TEST(alarm_regs)
     "alarm_irq": `BDO_ALARM_TEST(alarm_irq)
     "alarm_reset": `BDO_ALARM_TEST(alarm_reset)
+    "alarm_flywheel_lost_one", "alarm_flywheel_lost_two", "alarm_flywheel_wrong_accept",
+    "alarm_flywheel_isolated":
+    `BDO_ALARM_TEST(alarm_flywheel)
     default: return null;
   endcase
 endfunction
