@@ -102,9 +102,16 @@ class alarm_flywheel extends alarm_base;
     join_none
   endtask
 
+  function string list_text(input int values[$]);
+    string text = "";
+    foreach (values[i]) text = {text, i > 0 ? ", " : "", $sformatf("%0d", values[i])};
+    return {"(", text, ")"};
+  endfunction
+
   function string recovery_text(input int p);
-    return $sformatf("position %0d: OOR at counted lane frames %p, IR at %p with LLM %p", p,
-                     withdrawn_at[p], accepted_at[p], accepted_llm[p]);
+    return $sformatf("position %0d: OOR at counted lane frames %s, IR at %s with LLM %s", p,
+                     list_text(withdrawn_at[p]), list_text(accepted_at[p]),
+                     list_text(accepted_llm[p]));
   endfunction
 
   // CHECKS
@@ -194,12 +201,12 @@ class alarm_flywheel extends alarm_base;
     // A stopped period while IR counts toward OOR as one lane frame
     for (int p = 0; p < OTL_LANES; p++) begin
       int withdraw = int'(BAD_LANE_FRAMES) - stops;
-      $display("%s", recovery_text(p));
       if (p / PHY_POSITIONS != phy) begin
         expect_model(withdrawn_at[p].size() == 0 && accepted_at[p].size() == 0,
                      $sformatf("position %0d of another physical lane keeps its number", p));
         continue;
       end
+      $display("%s", recovery_text(p));
       expect_model(withdrawn_at[p].size() == 1 && withdrawn_at[p][0] == withdraw,
                    $sformatf("position %0d OOR at counted lane frame %0d after the restore", p,
                              withdraw));
@@ -264,8 +271,8 @@ class alarm_flywheel extends alarm_base;
 
     wait_realigned(clean_from);
     check_numbers_of_map();
+    $display("%s", recovery_text(position));
     for (int p = 0; p < OTL_LANES; p++) begin
-      $display("%s", recovery_text(p));
       if (p != position) begin
         expect_model(withdrawn_at[p].size() == 0 && accepted_at[p].size() == 1,
                      $sformatf("position %0d accepted its number once", p));
