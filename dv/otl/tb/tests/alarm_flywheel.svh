@@ -168,6 +168,7 @@ class alarm_flywheel extends alarm_base;
     int     phy = $urandom_range(PHY_LANES - 1);
     int     stops;
     longint restore;
+    longint sent;
     longint limit;
     start_lanes();
     wait_model_aligned(8);
@@ -185,9 +186,13 @@ class alarm_flywheel extends alarm_base;
       if (env.cycle > limit) env.fail("the lane has not lost its words");
     end
     restore = env.far_end.drop_end[phy] + 1;
+
+    // The idle run may still end in a stopped period after the restore, up to the first word
+    sent = env.far_end.words_sent[phy];
+    while (env.far_end.words_sent[phy] == sent) env.wait_cycles(1);
     stops = model.stopped_periods[phy] - stops;
     start_watch();
-    $display("cycle %0d: physical lane %0d delivers again, %0d stopped periods", restore, phy,
+    $display("cycle %0d: physical lane %0d may deliver again, %0d stopped periods", restore, phy,
              stops);
     for (int q = 0; q < PHY_POSITIONS; q++)
       expect_model(!model.oof[PHY_POSITIONS*phy+q] && !model.oor[PHY_POSITIONS*phy+q],
@@ -331,8 +336,9 @@ class alarm_flywheel extends alarm_base;
       set_llm(frame, value);
       $display("cycle %0d: lane %0d (position %0d) sends LLM %0d as %0d in frame %0d", env.cycle,
                lane, position, llm, value, frame);
-      while (model.previous_llm[position] != env.far_end.frame_llm(frame + 2 * LANE_FRAME_FRAMES))
-      begin
+      // Word 8 of the lane frame two after it has the decision behind it
+      while (env.far_end.arrivals.lane_word(
+          lane, (frame + 2 * LANE_FRAME_FRAMES) * FRAME_LANE_WORDS + BLOCK_WORDS) == NEVER) begin
         env.wait_cycles(1);
         if (env.cycle > limit) env.fail("the errored lane frame and two after it were not read");
       end
