@@ -5,12 +5,12 @@ import bdo_otl_pkg::*;
 `include "bdo_otl_alarm_model.svh"
 `include "tests/alarm_base.svh"
 `include "tests/alarm_lane.svh"
+`include "tests/alarm_flywheel.svh"
 `include "tests/alarm_stop.svh"
 `include "tests/alarm_high_skew.svh"
 `include "tests/alarm_regs.svh"
 `include "tests/alarm_irq.svh"
 `include "tests/alarm_reset.svh"
-`include "tests/alarm_flywheel.svh"
 
 `define BDO_ALARM_TEST(CLASS) begin CLASS test = new(name, vif, cfg); return test; end
 
@@ -21,6 +21,9 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_llm_off": `BDO_ALARM_TEST(alarm_llm_off)
     "alarm_duplicate": `BDO_ALARM_TEST(alarm_duplicate)
     "alarm_stuck": `BDO_ALARM_TEST(alarm_stuck)
+    "alarm_flywheel_lost_one", "alarm_flywheel_lost_two", "alarm_flywheel_wrong_accept",
+    "alarm_flywheel_isolated":
+    `BDO_ALARM_TEST(alarm_flywheel)
     "alarm_slip_delete", "alarm_slip_insert": `BDO_ALARM_TEST(alarm_slip)
     "alarm_stop", "alarm_stop_default": `BDO_ALARM_TEST(alarm_stop)
     "alarm_latch_stop": `BDO_ALARM_TEST(alarm_latch_stop)
@@ -29,9 +32,6 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_regs": `BDO_ALARM_TEST(alarm_regs)
     "alarm_irq": `BDO_ALARM_TEST(alarm_irq)
     "alarm_reset": `BDO_ALARM_TEST(alarm_reset)
-    "alarm_flywheel_lost_one", "alarm_flywheel_lost_two", "alarm_flywheel_wrong_accept",
-    "alarm_flywheel_isolated":
-    `BDO_ALARM_TEST(alarm_flywheel)
     default: return null;
   endcase
 endfunction
