@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Prints the synthesis area of each build and the TCM area ratio against its target.
+# Prints the synthesis area of each build and the TCM area ratio, and fails on a
+# missed ratio target or negative setup slack before placement.
 # Usage: area.sh SYN_DIR BUILD ...
 set -euo pipefail
 
@@ -29,16 +30,20 @@ for build in "$@"; do
     "$(field "$summary" reset_data_slack_wc)" "$(field "$summary" other_slack_wc)"
   [[ $slack == -* ]] && failing+=("$build")
 done
+status=0
 if [[ ${#failing[@]} -gt 0 ]]; then
   echo "negative setup slack before placement: ${failing[*]}"
+  status=1
 fi
 
 if [[ -n ${total[smpm_tcm]:-} && -n ${total[smpm]:-} ]]; then
   awk -v tcm="${total[smpm_tcm]}" -v base="${total[smpm]}" -v target="$target" 'BEGIN {
     ratio = tcm / base
     printf "smpm_tcm / smpm total area: %.3f (target at most %.2f, %s)\n", ratio, target, ratio <= target ? "met" : "NOT met"
-  }'
+    exit ratio <= target ? 0 : 1
+  }' || status=1
   awk -v tcm="${cells[smpm_tcm]}" -v base="${cells[smpm]}" 'BEGIN {
     printf "smpm_tcm / smpm standard-cell area: %.3f (beside the target, not instead of it)\n", tcm / base
   }'
 fi
+exit $status

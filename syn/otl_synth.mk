@@ -24,7 +24,7 @@ synth-otl: synth-otl-hier
 	    printf "otl total %s um2, cells %s um2, macros %s um2, WC setup slack %s ps (released reset %s ps, other paths %s ps)\n", \
 	      value["total_area"], value["cell_area"], value["macro_area"], value["setup_slack_wc"], \
 	      value["reset_data_slack_wc"], value["other_slack_wc"]; \
-	    if (value["setup_slack_wc"] + 0 < 0) print "negative setup slack before placement: otl" }' \
+	    if (value["setup_slack_wc"] + 0 < 0) { print "negative setup slack before placement: otl"; exit 1 } }' \
 	  $(OTL_SYN_DIR)/flat/$(OTL_SYN_PATH)/bdo_synth_summary.txt
 	awk 'BEGIN { split("rx_lane rx_timer rx_reorder rx_deskew tx regs top", order) } \
 	  /^=== / { unit = ""; if ($$2 == "design") next; split($$2, name, "$$"); \
