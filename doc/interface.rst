@@ -185,6 +185,23 @@ APB and interrupt:
   bit, or of the mask write that disables it. A mask write that enables a
   sticky bit already set raises ``irq`` in the cycle after its PREADY.
 
+Port delays of both blocks:
+
+Synthesis and layout of ``bdo_top`` and ``bdo_otl_top`` (``syn/constraint.sdc``
+and ``syn/otl_constraint.sdc``) assume the delays below. They are counted from
+the clock as it reaches the block's registers, not from the ``clk`` port,
+because the neighbouring blocks hang on the same clock root.
+
+==================================================  =======  =======
+delay                                               maximum  minimum
+==================================================  =======  =======
+input delay, every input but ``clk`` and ``rst_n``  500 ps   50 ps
+output delay, every output                          500 ps   20 ps
+==================================================  =======  =======
+
+``rst_n`` is not timed from the port. Its release is timed from the reset
+synchronizer on.
+
 Builds
 ------
 
@@ -367,6 +384,9 @@ The trail index t is 0 for SM, 1 for PM and 2 to 7 for TCM1 to TCM6.
   MFAS[2:0] equals ``LEVEL``, and the other frames carry the client's bytes.
 * ``INS_GCC1``, ``INS_GCC2`` and ``IDLE`` are described under
   `Timing at the ports`_.
+* The persistence counts are ``TTI``, ``STAT`` and ``PT`` of
+  ``PERSIST_CTRL`` and ``PERSIST`` of ``FTFL_CTRL`` and ``APS_CTRL``. A
+  persistence count of 0 acts as 1.
 
 Status
 ~~~~~~
@@ -400,7 +420,8 @@ offset       name            access  reset       fields
   (see `Timing at the ports`_).
 
 Both bytes of ``DEFECT_STATUS`` use one bit order, and so do ``DEFECT_STICKY``
-and ``DEFECT_MASK``. A bit that a level does not have reads as zero.
+and ``DEFECT_MASK``. In ``DEFECT_STATUS`` and ``DEFECT_STICKY`` a bit that a
+level does not have reads as zero. ``DEFECT_MASK`` keeps every bit written.
 
 =====  ====  ========  ========================================
 bit    name  defect    levels

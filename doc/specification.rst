@@ -141,15 +141,21 @@ every aligned word is complete when the line word that finishes it arrives.
 * In the out-of-frame state (OOF), every valid word is searched at all 40
   positions for the 4-byte subset OA1 OA1 OA2 OA2 (FAS bytes 2 to 5), which is
   the G.798 search pattern that we choose. The lowest matching position becomes
-  the candidate and restarts the frame word counter there.
+  the candidate and restarts the frame word counter there. The first valid
+  word after reset has no previous word and is not searched.
 * In-frame (IF) is declared when OA1 OA2 OA2 (FAS bytes 3 to 5) is found again
   at the candidate position 408 words later. Otherwise the search resumes with
   the next valid word. No new candidate is taken while one waits for its
   confirmation.
 * In IF, only the presumed position is checked, with OA1 OA2 OA2. OOF is
-  entered after 5 consecutive frames with that pattern wrong.
+  entered after 5 consecutive frames with that pattern wrong. The word whose
+  check enters OOF is not searched. The search starts with the next valid
+  word.
 * The frame word counter keeps running through OOF, so frame timing is kept
-  until a new candidate is confirmed or replaces it.
+  until a new candidate is confirmed or replaces it. After reset the counter
+  starts at word 0 with the first valid word, so frame boundaries count before
+  any candidate, and a line that never shows a FAS still runs into dLOF and
+  dLOM.
 * A frame whose start was set by a candidate in OOF is a candidate frame. Its
   overhead is not served (see the service slots), because the candidate may
   turn out wrong.
@@ -175,11 +181,13 @@ number of OTU4 frames at or past 3 ms).
   stopped-line period is a frame boundary here too.
 * A counter of IF frames advances at every frame boundary spent in IF, and is
   cleared by any OOF frame. Both counters stop at 4,095.
-* dLOF is declared in the frame in which the OOF counter reaches
+* The frame boundary at which OOF is entered or IF declared counts in the new
+  state.
+* dLOF is declared in the frame in which the OOF counter is at least
   ``lof_frames``.
-* When the IF counter reaches ``lof_frames``, the OOF counter is cleared and
-  dLOF, if declared, is cleared in that frame. Short IF periods therefore do
-  not restart the integration.
+* When the IF counter is at least ``lof_frames``, the OOF counter is cleared
+  and dLOF, if declared, is cleared in that frame. Short IF periods therefore
+  do not restart the integration.
 
 Multiframe alignment
 --------------------
@@ -195,7 +203,8 @@ a flywheel MFAS counter that advances once per frame.
 * MFAS is checked only in frames that are IF from their word 0. A candidate
   frame, an OOF frame and a stopped-line period count as an MFAS mismatch.
 * dLOM uses the same integrating timer as dLOF, on OOM and IM, with its own
-  count ``lom_frames`` that resets to 2,570.
+  count ``lom_frames`` that resets to 2,570. The frame boundary at which OOM
+  is entered or IM declared counts in the new state.
 
 Overhead extraction and service slots
 -------------------------------------
@@ -236,7 +245,8 @@ no rule uses them there.
 * ``overhead``: the row buffer holds this frame's bytes. It is set in every
   group slot and clear in every pass or tail slot.
 * ``accept``: the receiver was IF and IM when the row's word 0 passed. TTI,
-  PSI and FTFL bytes are captured only then.
+  PSI, FTFL and APS/PCC bytes are captured only then. For row 1, IM is the
+  state after that frame's MFAS check.
 * ``latch``: the slot latches the one-second counters, because it starts
   while a latch is open (see one-second latching).
 
@@ -327,8 +337,9 @@ The ``one_second`` strobe sets a pending flag. The flag is sampled when word 0
 of row 1 is captured. If it is set, that frame is a latching frame: the FEC
 counters latch at the capture, the flag clears, and a latch opens with the
 frame's SM slot. A strobe arriving while a latch is open stays pending for the
-next latch. Every trail slot that starts while a latch is open latches, and
-the latch closes when PM, the last trail to latch, has written its counts.
+next latch. A strobe in the capture cycle itself counts for the next row-1
+capture or pass. Every trail slot that starts while a latch is open latches,
+and the latch closes when PM, the last trail to latch, has written its counts.
 
 * If a latching frame is abandoned before all its trails latched (the
   receiver restarted on a candidate or entered OOF, the next frame started, or
@@ -694,7 +705,7 @@ Consequent actions follow G.798.
   terminated and its TIM action is enabled. The TSF of a terminated TCM level
   raises it too.
 * A terminated TCM level has its three bytes replaced by zeros toward the
-  client.
+  client, except under aAIS, when they are all-ones like the rest of ODU-AIS.
 * Client signal fail is aAIS, or the TSF of PM when PM is terminated, or dPLM.
 * ODU-AIS is all-ones over the ODU overhead (rows 2 to 4, columns 1 to 14)
   except the FTFL byte, and over the OPU (columns 15 to 3824). The FA OH, the
@@ -1096,7 +1107,9 @@ Transmit
   word the word 0 of a new frame with the next LLM, which also restarts the
   block-row count.
 * With ``llm_insert`` set (the default), frame byte 5 of word 0 is replaced by
-  the frame's LLM. Otherwise it passes.
+  the frame's LLM. Otherwise it passes. A new ``llm_insert`` applies from the
+  frame whose word 0 arrives on ``otu_tx`` in or after the cycle in which the
+  write is decoded.
 * Word ``r`` of a frame holds chunks ``5r`` to ``5r + 4``, chunk ``i`` of the
   word in bits ``[319 - 64i -: 64]``. Chunk ``c`` is half ``c mod 2`` of
   block ``c div 2``, and goes to logical lane ``(c div 2 + v) mod 20``.
