@@ -721,7 +721,7 @@ port and field                    dir  bits  meaning
 ``lane_tx.valid``                 out  1     four lane words are present
 ``lane_tx.data[p]``               out  80    word of physical lane p, first bit in bit 79
 ``otu_tx_slot``                   out  1     request for one OTU4 word
-``otu_tx.valid``                  in   1     answer to the slot ``TX_LATENCY`` cycles earlier
+``otu_tx.valid``                  in   1     answer to the slot ``L`` cycles earlier
 ``otu_tx.data``                   in   320   OTU4 word, first byte in bits [319:312]
 ``otu_tx.sof``                    in   1     word 0 of a frame
 ``apb_req``                       in         APB4 request, as for the framer (`Ports`_)
@@ -741,18 +741,54 @@ of the transmit side is sent at position ``l mod 5`` of physical lane
 * ``otu_rx`` has no backpressure. It carries words only while the block is
   aligned, in order and at most one per cycle.
 * Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
-  word must come back on ``otu_tx`` exactly ``TX_LATENCY`` cycles later.
-  ``lane_tx`` is valid exactly ``TX_LATENCY`` + 3 cycles after its slot.
-* A new ``TX_LATENCY`` is taken only in a cycle in which no earlier slot
-  still awaits its word, so with slots running it waits for a gap of at least
-  the old latency. Software changes it with the slots stopped, together with
-  the framer's client latency and the FEC encoder's delay that it must equal.
+  word must come back on ``otu_tx`` exactly ``L`` cycles later, where ``L``
+  is the latency in use when the slot is launched. ``lane_tx`` is valid
+  exactly ``L`` + 3 cycles after its slot.
 * ``one_second`` is sampled in each cycle and should be a one-cycle pulse. It
   latches the lane error counters (`OTL error counters`_).
 * ``irq`` is a registered level, the OR of all sticky bits ANDed with their
   mask bits. It rises two cycles after the status change or event that sets
   an enabled sticky bit, and it falls in the cycle after the PREADY of the
   write that clears the last enabled sticky bit or disables it.
+
+A value written to ``LATENCY`` in ``TX_CTRL`` comes into use at the take
+point. That is the first cycle, from the cycle after the write is decoded, in
+which either of these holds:
+
+* no slot launched in an earlier cycle still awaits its word;
+* a slot requests word 0 of a frame, as the transmitter counts the slots
+  (Transmit in the OTL part of :doc:`specification`).
+
+Before the first ``sof`` after reset only the first case applies. The slot in
+the take cycle, if any, and every later slot use the new value. Slots launched
+before the take point keep the latency they were launched with. On an
+increase nothing is lost, and ``otu_tx`` and ``lane_tx`` simply have a gap.
+
+On a decrease, a slot launched before the take point whose word would be due
+in or after the cycle in which the take slot's word is due is dropped, as the
+framer drops its word. The dropped slots are the last ones launched before
+the take point, at most as many as the old minus the new latency.
+
+* No word is expected for a dropped slot. It sets no error, and no
+  ``lane_tx`` word is sent for it. A word that comes in such a cycle is the
+  answer of the new slot due then.
+* Slots are dropped only at a take in the second case, so the frame that ends
+  at the take point is short on ``otu_tx``, and the ``sof`` of the take
+  slot's word is a misplaced ``sof``. It sets ``TX_SOF_ERROR`` and starts a
+  new frame with the next LLM and a new block-row count, as any misplaced
+  ``sof`` does (:doc:`specification`).
+* At the far end every logical lane loses the lane words of the dropped
+  slots. The far end's lanes slip and lose lane alignment until they find it
+  again (FAS errors, OOF after 5 lane frames, then acquisition).
+
+To lower the latency without a loss, software stops ``lane_tx_slot`` for at
+least the old latency, so that the first case applies.
+
+In a system ``TX_LATENCY`` is the framer's ``CLIENT_LATENCY`` + 3 + the FEC
+encoder's delay, and both blocks must take their new values at the same slot.
+Software therefore writes both so that their write decodes fall between the
+same two word-0 slots. With the slots running, the framer's take point is its
+request of word 0 of row 1.
 
 OTL builds
 ----------
@@ -820,10 +856,17 @@ offset, field mask and shift, and the reset values of the configuration
 registers, ``BLOCK_STATUS`` and ``LANE_STATUS``, with the prefix
 ``BDO_OTL_``.
 
-An access returns PSLVERR, with ``prdata`` zero and nothing written, when its
-offset is not in the map, or when it writes an RO register, whatever
-``pstrb`` is. In the per-position arrays, position p sits at the array base
-plus ``4p``, and the offsets of positions 20 to 31 are not in the map.
+An access returns PSLVERR, with ``prdata`` zero and nothing written, in any
+of these cases:
+
+* the offset is not in the map
+* the register is RO and the access is a write, whatever ``pstrb`` is
+* the access writes ``FRAME_CTRL`` and would leave ``PERIOD`` at 0 once the
+  byte strobes are applied (``FRAME_CTRL`` keeps its value, and every other
+  write to it is taken)
+
+In the per-position arrays, position p sits at the array base plus ``4p``,
+and the offsets of positions 20 to 31 are not in the map.
 
 =============  ============  ======  ==========  ============================================
 offset         name          access  reset       fields
@@ -868,18 +911,19 @@ OTL configuration fields
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``PERIOD`` is the frame period in core cycles, which times every 3 ms
-  integration and the stopped-lane rule. It must not be written as 0. The
-  block then ticks every 1,024 cycles and counts a stopped lane only after
-  32,768 cycles without a word, not 20 periods.
+  integration and the stopped-lane rule. It is never 0, because a write that
+  would leave it at 0 is refused (`OTL register map`_).
 * ``LOF_PERIODS``, ``LOR_PERIODS`` and ``LOL_PERIODS`` are the integration
   counts of LOF, LOR and LOL in frame periods.
-* High skew is raised while the block is aligned and the skew of a lane is
-  above ``HIGH_SKEW``. The reset value, 63 lane words, is 126 lane bytes, the
-  180 ns that 100GBASE-R optics allow.
+* ``HIGH_SKEW`` is the high-skew threshold in lane words. The alarm is
+  evaluated at the frame-period ticks with one chunk (4 lane words) of
+  hysteresis, as the OTL part of :doc:`specification` gives under LOL and
+  skew. The reset value, 63 lane words, is 126 lane bytes, the 180 ns that
+  100GBASE-R optics allow.
 * ``RESTORE`` set puts OA2 back into frame byte 5 of each received frame, and
   ``INSERT`` set writes the LLM into it on transmit.
 * ``LATENCY`` is the number of cycles from ``otu_tx_slot`` to its word on
-  ``otu_tx``.
+  ``otu_tx``. A new value comes into use at its take point (`OTL ports`_).
 
 A configuration write takes effect at the end of the cycle in which it is
 decoded, the cycle before its PREADY. What each unit then does with a changed

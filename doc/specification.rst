@@ -962,11 +962,13 @@ Lane alarms
   whenever it is OOF. A lane number is the LLM modulo 20, and an LLM of 240 or
   more has none. In OOR, a lane frame (the confirming one or a counted one)
   whose number equals that of the lane's previous lane frame accepts it, and
-  the lane enters IR. In IR, 5 consecutive lane frames whose number differs
-  from the accepted one (a stopped period is one) enter OOR and withdraw the
-  number. A matching lane frame restarts that count. The lane frame that
-  withdraws a number accepts none, even when its number equals that of the
-  lane frame before it.
+  the lane enters IR. In IR, the received LLM of every counted lane frame is
+  compared with the flywheel value for that lane frame (see the LLM flywheel
+  below), and an LLM of 240 or more always differs. The lane enters OOR and
+  withdraws the number after 5 consecutive counted lane frames whose LLM
+  differs (a stopped period is one). A counted lane frame whose LLM equals the
+  flywheel value restarts that count. The lane frame that withdraws a number
+  accepts none, even when its number equals that of the lane frame before it.
 * LOR: the same integrating timer on OOR and IR, with ``lor_periods``.
 * OOLLM: 5 consecutive counted lane frames with an LLM error declare it, and
   the first counted lane frame without one clears it. Lane frames that are not
@@ -980,15 +982,32 @@ LLM flywheel
 ------------
 
 When a lane enters IR, its flywheel takes the LLM of the accepting lane frame.
-The flywheel then steps by one every 51 blocks (408 lane words), modulo 240,
-and never follows the received LLM while IR holds. A lane's words are passed to
-the reorder unit, tagged with the flywheel LLM ``v``, the block row ``b`` and
-the word in the block, only while the lane is IF and IR. A word leaves three
-cycles after the cycle in which the lane word that holds its last bit is at
-``lane_rx``, whatever the gaps. It is passed when the lane is IF and IR with the
-check made at the arrival of that lane word, before the LLM and MFAS read there
-take effect, so the first word passed is lane frame word 4 of the accepting lane
-frame. An errored LLM byte therefore never moves a lane's data.
+The flywheel then steps by one every 51 blocks (408 lane words), modulo 240.
+Its value for a lane frame is the value it carries at that lane frame's FAS
+block, which is the accepting lane frame's LLM plus 20 for every 8,160 lane
+words received since, modulo 240. In IR the flywheel is checked against the
+received LLM of every counted lane frame (see lane alarms) and does not follow
+it.
+
+A lane's words are passed to the reorder unit, tagged with the flywheel LLM
+``v``, the block row ``b`` and the word in the block, only while the lane is
+IF and IR. A word leaves three cycles after the cycle in which the lane word
+that holds its last bit is at ``lane_rx``, whatever the gaps. It is passed
+when the lane is IF and IR with the check made at the arrival of that lane
+word, before the LLM and MFAS read there take effect, so the first word passed
+is lane frame word 4 of the accepting lane frame.
+
+An isolated errored LLM costs one count toward OOR and never moves a lane's
+data. A lane that lost a whole number of lane frames of words while staying
+IF, or that took an errored LLM at acceptance, sees every clean LLM differ
+from its flywheel, so it returns to OOR and accepts its number again.
+
+A lane that is IF and receives clean lane frames is IF and IR, with a flywheel
+equal to its LLM, from its 6th counted lane frame on, and the block then
+aligns as from reset. When no lane leaves IF, the block is aligned again
+within 7 lane frames plus 2 frame periods after every lane carries clean lane
+frames again. That is 7 x 9,340 + 2 x 467 = 66,314 cycles at the nominal rate
+in the reset configuration.
 
 Reorder
 -------
@@ -1074,8 +1093,14 @@ LOL and skew:
   the timer by one.
 * The skew of a logical lane is its lead minus the least lead of the 20 lanes,
   times four, in lane words. It moves in steps of four lane words as chunks are
-  written, and it is zero while not aligned. High skew is set while aligned and
-  any lane's skew is above ``high_skew_words``.
+  written, is measured every cycle, and is zero while not aligned.
+* High skew is evaluated at every frame-period tick, the tick of the LOL
+  integration. At a tick while the block is aligned, it is declared when the
+  skew of any logical lane is above ``high_skew_words``, and cleared when the
+  skew of every lane is at most ``high_skew_words`` minus 4 lane words (one
+  chunk), or is zero when ``high_skew_words`` is below 4. Between the two it
+  holds. The status changes in the cycle after the tick. High skew is cleared
+  when the block leaves alignment.
 
 The receive latency is counted from the cycle in which the reorder has the last
 lane word of the word and of every earlier word. For the words of the start row
@@ -1092,10 +1117,10 @@ Transmit
 --------
 
 * Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
-  word is expected on ``otu_tx`` exactly ``tx_latency`` cycles later (in the
-  slot's own cycle when ``tx_latency`` is 0). A new ``tx_latency`` is taken in
-  a cycle in which no earlier slot still awaits its word, and it applies to a
-  slot in that cycle, so words already on their way keep the old latency.
+  word is expected on ``otu_tx`` exactly the slot's latency later (in the
+  slot's own cycle when it is 0). A slot's latency is the ``tx_latency`` in
+  use when the slot is launched. The take point of a new ``tx_latency``, and
+  the slots that a lower value drops, are given in :doc:`interface`.
 * A slot whose word does not come sets the missing-word sticky bit. The word
   is taken as all-ones without ``sof`` and counts as a word of the frame. A
   word in a cycle where none is expected sets the unexpected-word sticky bit
@@ -1106,6 +1131,10 @@ Transmit
   A ``sof`` on any other word sets the misplaced-sof sticky bit and makes its
   word the word 0 of a new frame with the next LLM, which also restarts the
   block-row count.
+* The transmitter knows the word of every slot once it has taken a ``sof``
+  after reset. Slots are counted from the slot whose word carried that
+  ``sof``, 408 words a frame, and a misplaced ``sof`` restarts the count at
+  its own slot. The take point of a new ``tx_latency`` uses this count.
 * With ``llm_insert`` set (the default), frame byte 5 of word 0 is replaced by
   the frame's LLM. Otherwise it passes. A new ``llm_insert`` applies from the
   frame whose word 0 arrives on ``otu_tx`` in or after the cycle in which the
@@ -1118,10 +1147,11 @@ Transmit
   lanes leave without skew. Lane word ``w`` is bytes ``2w`` and ``2w + 1`` of
   the lane's block, the first in bits ``[15:8]``. Physical lane ``p`` carries
   logical lanes ``5p`` to ``5p + 4`` in the bit order of the receive side.
-* A slot takes all-zero lane words when its own word was dropped, or when the
-  block row before its word's row does not hold all eight words. This covers
-  the first block row after reset and a row that a misplaced ``sof`` cut
-  short. The lane words of the earlier row that had not left when the
-  misplaced ``sof`` came are not sent.
-* ``lane_tx`` is valid exactly ``tx_latency + 3`` cycles after its slot,
-  whatever the slot pattern.
+* A slot takes all-zero lane words when its own word was dropped before the
+  first ``sof`` after reset, or when the block row before its word's row does
+  not hold all eight words. This covers the first block row after reset and a
+  row that a misplaced ``sof`` cut short. The lane words of the earlier row
+  that had not left when the misplaced ``sof`` came are not sent.
+* ``lane_tx`` is valid exactly the slot's latency + 3 cycles after each slot,
+  whatever the slot pattern. A slot dropped at a lower latency sends no lane
+  word.
