@@ -141,15 +141,21 @@ every aligned word is complete when the line word that finishes it arrives.
 * In the out-of-frame state (OOF), every valid word is searched at all 40
   positions for the 4-byte subset OA1 OA1 OA2 OA2 (FAS bytes 2 to 5), which is
   the G.798 search pattern that we choose. The lowest matching position becomes
-  the candidate and restarts the frame word counter there.
+  the candidate and restarts the frame word counter there. The first valid
+  word after reset has no previous word and is not searched.
 * In-frame (IF) is declared when OA1 OA2 OA2 (FAS bytes 3 to 5) is found again
   at the candidate position 408 words later. Otherwise the search resumes with
   the next valid word. No new candidate is taken while one waits for its
   confirmation.
 * In IF, only the presumed position is checked, with OA1 OA2 OA2. OOF is
-  entered after 5 consecutive frames with that pattern wrong.
+  entered after 5 consecutive frames with that pattern wrong. The word whose
+  check enters OOF is not searched. The search starts with the next valid
+  word.
 * The frame word counter keeps running through OOF, so frame timing is kept
-  until a new candidate is confirmed or replaces it.
+  until a new candidate is confirmed or replaces it. After reset the counter
+  starts at word 0 with the first valid word, so frame boundaries count before
+  any candidate, and a line that never shows a FAS still runs into dLOF and
+  dLOM.
 * A frame whose start was set by a candidate in OOF is a candidate frame. Its
   overhead is not served (see the service slots), because the candidate may
   turn out wrong.
@@ -175,11 +181,13 @@ number of OTU4 frames at or past 3 ms).
   stopped-line period is a frame boundary here too.
 * A counter of IF frames advances at every frame boundary spent in IF, and is
   cleared by any OOF frame. Both counters stop at 4,095.
-* dLOF is declared in the frame in which the OOF counter reaches
+* The frame boundary at which OOF is entered or IF declared counts in the new
+  state.
+* dLOF is declared in the frame in which the OOF counter is at least
   ``lof_frames``.
-* When the IF counter reaches ``lof_frames``, the OOF counter is cleared and
-  dLOF, if declared, is cleared in that frame. Short IF periods therefore do
-  not restart the integration.
+* When the IF counter is at least ``lof_frames``, the OOF counter is cleared
+  and dLOF, if declared, is cleared in that frame. Short IF periods therefore
+  do not restart the integration.
 
 Multiframe alignment
 --------------------
@@ -195,7 +203,8 @@ a flywheel MFAS counter that advances once per frame.
 * MFAS is checked only in frames that are IF from their word 0. A candidate
   frame, an OOF frame and a stopped-line period count as an MFAS mismatch.
 * dLOM uses the same integrating timer as dLOF, on OOM and IM, with its own
-  count ``lom_frames`` that resets to 2,570.
+  count ``lom_frames`` that resets to 2,570. The frame boundary at which OOM
+  is entered or IM declared counts in the new state.
 
 Overhead extraction and service slots
 -------------------------------------
@@ -236,7 +245,8 @@ no rule uses them there.
 * ``overhead``: the row buffer holds this frame's bytes. It is set in every
   group slot and clear in every pass or tail slot.
 * ``accept``: the receiver was IF and IM when the row's word 0 passed. TTI,
-  PSI and FTFL bytes are captured only then.
+  PSI, FTFL and APS/PCC bytes are captured only then. For row 1, IM is the
+  state after that frame's MFAS check.
 * ``latch``: the slot latches the one-second counters, because it starts
   while a latch is open (see one-second latching).
 
@@ -327,8 +337,9 @@ The ``one_second`` strobe sets a pending flag. The flag is sampled when word 0
 of row 1 is captured. If it is set, that frame is a latching frame: the FEC
 counters latch at the capture, the flag clears, and a latch opens with the
 frame's SM slot. A strobe arriving while a latch is open stays pending for the
-next latch. Every trail slot that starts while a latch is open latches, and
-the latch closes when PM, the last trail to latch, has written its counts.
+next latch. A strobe in the capture cycle itself counts for the next row-1
+capture or pass. Every trail slot that starts while a latch is open latches,
+and the latch closes when PM, the last trail to latch, has written its counts.
 
 * If a latching frame is abandoned before all its trails latched (the
   receiver restarted on a candidate or entered OOF, the next frame started, or
@@ -694,7 +705,7 @@ Consequent actions follow G.798.
   terminated and its TIM action is enabled. The TSF of a terminated TCM level
   raises it too.
 * A terminated TCM level has its three bytes replaced by zeros toward the
-  client.
+  client, except under aAIS, when they are all-ones like the rest of ODU-AIS.
 * Client signal fail is aAIS, or the TSF of PM when PM is terminated, or dPLM.
 * ODU-AIS is all-ones over the ODU overhead (rows 2 to 4, columns 1 to 14)
   except the FTFL byte, and over the OPU (columns 15 to 3824). The FA OH, the
@@ -951,11 +962,13 @@ Lane alarms
   whenever it is OOF. A lane number is the LLM modulo 20, and an LLM of 240 or
   more has none. In OOR, a lane frame (the confirming one or a counted one)
   whose number equals that of the lane's previous lane frame accepts it, and
-  the lane enters IR. In IR, 5 consecutive lane frames whose number differs
-  from the accepted one (a stopped period is one) enter OOR and withdraw the
-  number. A matching lane frame restarts that count. The lane frame that
-  withdraws a number accepts none, even when its number equals that of the
-  lane frame before it.
+  the lane enters IR. In IR, the received LLM of every counted lane frame is
+  compared with the flywheel value for that lane frame (see the LLM flywheel
+  below), and an LLM of 240 or more always differs. The lane enters OOR and
+  withdraws the number after 5 consecutive counted lane frames whose LLM
+  differs (a stopped period is one). A counted lane frame whose LLM equals the
+  flywheel value restarts that count. The lane frame that withdraws a number
+  accepts none, even when its number equals that of the lane frame before it.
 * LOR: the same integrating timer on OOR and IR, with ``lor_periods``.
 * OOLLM: 5 consecutive counted lane frames with an LLM error declare it, and
   the first counted lane frame without one clears it. Lane frames that are not
@@ -969,15 +982,32 @@ LLM flywheel
 ------------
 
 When a lane enters IR, its flywheel takes the LLM of the accepting lane frame.
-The flywheel then steps by one every 51 blocks (408 lane words), modulo 240,
-and never follows the received LLM while IR holds. A lane's words are passed to
-the reorder unit, tagged with the flywheel LLM ``v``, the block row ``b`` and
-the word in the block, only while the lane is IF and IR. A word leaves three
-cycles after the cycle in which the lane word that holds its last bit is at
-``lane_rx``, whatever the gaps. It is passed when the lane is IF and IR with the
-check made at the arrival of that lane word, before the LLM and MFAS read there
-take effect, so the first word passed is lane frame word 4 of the accepting lane
-frame. An errored LLM byte therefore never moves a lane's data.
+The flywheel then steps by one every 51 blocks (408 lane words), modulo 240.
+Its value for a lane frame is the value it carries at that lane frame's FAS
+block, which is the accepting lane frame's LLM plus 20 for every 8,160 lane
+words received since, modulo 240. In IR the flywheel is checked against the
+received LLM of every counted lane frame (see lane alarms) and does not follow
+it.
+
+A lane's words are passed to the reorder unit, tagged with the flywheel LLM
+``v``, the block row ``b`` and the word in the block, only while the lane is
+IF and IR. A word leaves three cycles after the cycle in which the lane word
+that holds its last bit is at ``lane_rx``, whatever the gaps. It is passed
+when the lane is IF and IR with the check made at the arrival of that lane
+word, before the LLM and MFAS read there take effect, so the first word passed
+is lane frame word 4 of the accepting lane frame.
+
+An isolated errored LLM costs one count toward OOR and never moves a lane's
+data. A lane that lost a whole number of lane frames of words while staying
+IF, or that took an errored LLM at acceptance, sees every clean LLM differ
+from its flywheel, so it returns to OOR and accepts its number again.
+
+A lane that is IF and receives clean lane frames is IF and IR, with a flywheel
+equal to its LLM, from its 6th counted lane frame on, and the block then
+aligns as from reset. When no lane leaves IF, the block is aligned again
+within 7 lane frames plus 2 frame periods after every lane carries clean lane
+frames again. That is 7 x 9,340 + 2 x 467 = 66,314 cycles at the nominal rate
+in the reset configuration.
 
 Reorder
 -------
@@ -1063,8 +1093,14 @@ LOL and skew:
   the timer by one.
 * The skew of a logical lane is its lead minus the least lead of the 20 lanes,
   times four, in lane words. It moves in steps of four lane words as chunks are
-  written, and it is zero while not aligned. High skew is set while aligned and
-  any lane's skew is above ``high_skew_words``.
+  written, is measured every cycle, and is zero while not aligned.
+* High skew is evaluated at every frame-period tick, the tick of the LOL
+  integration. At a tick while the block is aligned, it is declared when the
+  skew of any logical lane is above ``high_skew_words``, and cleared when the
+  skew of every lane is at most ``high_skew_words`` minus 4 lane words (one
+  chunk), or is zero when ``high_skew_words`` is below 4. Between the two it
+  holds. The status changes in the cycle after the tick. High skew is cleared
+  when the block leaves alignment.
 
 The receive latency is counted from the cycle in which the reorder has the last
 lane word of the word and of every earlier word. For the words of the start row
@@ -1081,10 +1117,10 @@ Transmit
 --------
 
 * Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
-  word is expected on ``otu_tx`` exactly ``tx_latency`` cycles later (in the
-  slot's own cycle when ``tx_latency`` is 0). A new ``tx_latency`` is taken in
-  a cycle in which no earlier slot still awaits its word, and it applies to a
-  slot in that cycle, so words already on their way keep the old latency.
+  word is expected on ``otu_tx`` exactly the slot's latency later (in the
+  slot's own cycle when it is 0). A slot's latency is the ``tx_latency`` in
+  use when the slot is launched. The take point of a new ``tx_latency``, and
+  the slots that a lower value drops, are given in :doc:`interface`.
 * A slot whose word does not come sets the missing-word sticky bit. The word
   is taken as all-ones without ``sof`` and counts as a word of the frame. A
   word in a cycle where none is expected sets the unexpected-word sticky bit
@@ -1095,8 +1131,14 @@ Transmit
   A ``sof`` on any other word sets the misplaced-sof sticky bit and makes its
   word the word 0 of a new frame with the next LLM, which also restarts the
   block-row count.
+* The transmitter knows the word of every slot once it has taken a ``sof``
+  after reset. Slots are counted from the slot whose word carried that
+  ``sof``, 408 words a frame, and a misplaced ``sof`` restarts the count at
+  its own slot. The take point of a new ``tx_latency`` uses this count.
 * With ``llm_insert`` set (the default), frame byte 5 of word 0 is replaced by
-  the frame's LLM. Otherwise it passes.
+  the frame's LLM. Otherwise it passes. A new ``llm_insert`` applies from the
+  frame whose word 0 arrives on ``otu_tx`` in or after the cycle in which the
+  write is decoded.
 * Word ``r`` of a frame holds chunks ``5r`` to ``5r + 4``, chunk ``i`` of the
   word in bits ``[319 - 64i -: 64]``. Chunk ``c`` is half ``c mod 2`` of
   block ``c div 2``, and goes to logical lane ``(c div 2 + v) mod 20``.
@@ -1105,10 +1147,11 @@ Transmit
   lanes leave without skew. Lane word ``w`` is bytes ``2w`` and ``2w + 1`` of
   the lane's block, the first in bits ``[15:8]``. Physical lane ``p`` carries
   logical lanes ``5p`` to ``5p + 4`` in the bit order of the receive side.
-* A slot takes all-zero lane words when its own word was dropped, or when the
-  block row before its word's row does not hold all eight words. This covers
-  the first block row after reset and a row that a misplaced ``sof`` cut
-  short. The lane words of the earlier row that had not left when the
-  misplaced ``sof`` came are not sent.
-* ``lane_tx`` is valid exactly ``tx_latency + 3`` cycles after its slot,
-  whatever the slot pattern.
+* A slot takes all-zero lane words when its own word was dropped before the
+  first ``sof`` after reset, or when the block row before its word's row does
+  not hold all eight words. This covers the first block row after reset and a
+  row that a misplaced ``sof`` cut short. The lane words of the earlier row
+  that had not left when the misplaced ``sof`` came are not sent.
+* ``lane_tx`` is valid exactly the slot's latency + 3 cycles after each slot,
+  whatever the slot pattern. A slot dropped at a lower latency sends no lane
+  word.
