@@ -903,8 +903,8 @@ Each receive position aligns its own stream, as the framer does with the line.
   stream becomes the candidate and restarts the lane word counter there.
 * IF is declared when OA1 OA2 OA2 (FAS bytes 3 to 5) is found again at the
   candidate position 8,160 lane words later. Otherwise the search resumes with
-  the word after the one in which the candidate starts. No new candidate is
-  taken while one waits.
+  the word 8,161 lane words after the one in which the candidate starts. No
+  new candidate is taken while one waits.
 * In IF, only the expected position is checked, with OA1 OA2 OA2. A lane frame
   with that pattern wrong has a FAS error, and 5 consecutive ones enter OOF.
   The lane word counter runs on through OOF.
@@ -955,9 +955,9 @@ Lane alarms
 * OOF and LOF: as above. LOF uses the framer's integrating timer on frame
   periods with ``lof_periods``. A counter of OOF periods advances at every
   period tick spent in OOF, and a counter of IF periods at every tick spent in
-  IF, cleared by any OOF tick. LOF is declared when the OOF counter reaches
-  ``lof_periods``. When the IF counter reaches ``lof_periods``, the OOF counter
-  is cleared and LOF, if declared, is cleared.
+  IF, cleared by any OOF tick. LOF is declared when the OOF counter is at
+  least ``lof_periods``. When the IF counter is at least ``lof_periods``, the
+  OOF counter is cleared and LOF, if declared, is cleared.
 * Lane number recovery. The lane is out of recovery (OOR) from reset and
   whenever it is OOF. A lane number is the LLM modulo 20, and an LLM of 240 or
   more has none. In OOR, a lane frame (the confirming one or a counted one)
