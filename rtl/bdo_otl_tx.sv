@@ -26,14 +26,19 @@ module bdo_otl_tx
   localparam int unsigned WORD_BYTES = bdo_pkg::WORD_BYTES;
   localparam int unsigned WORD_BITS = bdo_pkg::WORD_BITS;
   localparam int unsigned ROW_WORD_BITS = $clog2(ROW_OTU_WORDS);
+  localparam int unsigned FRAME_WORDS = bdo_pkg::FRAME_WORDS;
   localparam int unsigned LLM_MSB = WORD_BITS - 1 - 8 * FAS_LLM_BYTE;
 
   typedef bdo_pkg::word_t word_t;
   typedef logic [ROW_WORD_BITS-1:0] row_word_t;  // word of a block row, 0 to 7
+  typedef logic [$clog2(FRAME_WORDS)-1:0] frame_word_t;  // word of a frame, 0 to 407
+  typedef logic [LATENCY_BITS-1:0] latency_t;
+  typedef logic [LATENCY_BITS-1:0] token_count_t;  // up to MAX_LATENCY tokens
   typedef lane_data_t [OTL_LANES-1:0] lane_set_t;  // one lane word per block or per lane
   typedef word_t [ROW_OTU_WORDS-1:0] row_words_t;
 
   localparam row_word_t LAST_ROW_WORD = row_word_t'(ROW_OTU_WORDS - 1);
+  localparam frame_word_t LAST_FRAME_WORD = frame_word_t'(FRAME_WORDS - 1);
   localparam block_row_t LAST_BLOCK_ROW = block_row_t'(FRAME_BLOCK_ROWS - 1);
   localparam llm_t LAST_LLM = llm_t'(LLM_COUNT - 1);
   localparam lane_t LAST_LANE = lane_t'(OTL_LANES - 1);
@@ -74,46 +79,123 @@ module bdo_otl_tx
   assign launch      = lane_tx_slot && run;
   assign otu_tx_slot = launch;
 
-  // RESPONSE TOKENS
-  // Tokens past the latency are cleared, so an empty register means that no earlier slot
-  // awaits its word. Only then is a new latency taken.
-  logic [MAX_LATENCY:1] in_flight_q;  // bit k: slot k cycles ago, not yet answered
-  logic [MAX_LATENCY:0] token_age;
-  logic [MAX_LATENCY:1] awaiting_mask;  // ages up to the latency in use
-  logic [LATENCY_BITS-1:0] latency_q;
-  logic [LATENCY_BITS-1:0] latency;  // in use in this cycle
-  logic tokens_idle;
-  logic rsp_expected;
+  // SLOT WORD
+  // Word of the next slot in its frame, known once a sof was taken. The slot whose word carries
+  // a sof becomes word 0, so the count restarts from the tokens still in flight behind it. A
+  // take reads the count as it stood at the start of the cycle.
+  logic                         started_q;  // a sof was taken
+  logic                         word_sof;
+  logic                         rsp_expected;
+  logic        [LATENCY_BITS:0] word_after_sof;  // of the next slot, for a sof taken now
+  frame_word_t                  slot_word_q;
+  logic                         frame_slot;  // a slot for word 0 of a frame
 
-  assign tokens_idle = in_flight_q == '0;
-  assign latency     = tokens_idle ? tx_latency : latency_q;
-
-  always_comb begin
-    for (int unsigned age = 1; age <= MAX_LATENCY; age++) begin
-      awaiting_mask[age] = age <= int'(latency);
-    end
-  end
-
-  assign token_age    = {in_flight_q, launch};
-  assign rsp_expected = token_age[latency];
+  assign word_sof   = otu_tx.valid && otu_tx.sof;
+  assign frame_slot = launch && started_q && (slot_word_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight_q <= '0;
-      latency_q   <= '0;
+      slot_word_q <= '0;
+    end else if (rsp_expected && word_sof) begin
+      slot_word_q <= frame_word_t'(word_after_sof);
+    end else if (launch) begin
+      slot_word_q <= (slot_word_q == LAST_FRAME_WORD) ? '0 : slot_word_q + 1'b1;
+    end
+  end
+
+  // RESPONSE TOKENS
+  // Tokens past the due age are cleared, so an empty register means that no earlier slot
+  // awaits its word. A new latency is taken then, or at a slot for word 0 of a frame. In the
+  // second case the tokens of the old latency stay and are answered at the old age for the
+  // smaller of the two latencies, the handover. Any still there at its end would be due with
+  // or after the take slot, so they are dropped.
+  logic         [MAX_LATENCY:1] in_flight_q;  // bit k: slot k cycles ago, not yet answered
+  logic         [MAX_LATENCY:1] in_flight;
+  logic         [MAX_LATENCY:0] token_age;
+  logic         [MAX_LATENCY:1] awaiting_mask;  // ages up to the due age
+  latency_t                     latency_q;  // of the slots launched since the last take
+  latency_t                     latency;
+  latency_t                     due_latency_q;  // age of the token due, old latency in a handover
+  latency_t                     due_latency;
+  latency_t                     handover_q;  // cycles left in which the old latency is due
+  latency_t                     handover;
+  token_count_t                 tokens_q;  // tokens in flight
+  token_count_t                 new_tokens_q;  // of them, launched since the last take
+  token_count_t                 new_base;
+  token_count_t                 count_base;
+  logic                         tokens_idle;
+  logic                         latency_change;
+  logic                         new_zero;
+  logic                         take_frame;  // at a slot for word 0, with tokens in flight
+  logic                         take;
+  logic                         take_now;  // the new latency decides this cycle's answer
+  logic                         old_due;  // the token due now has the old latency
+
+  assign tokens_idle    = tokens_q == '0;
+  assign latency_change = tx_latency != latency_q;
+  assign new_zero       = tx_latency == '0;
+  assign take_frame     = latency_change && !tokens_idle && frame_slot;
+  assign take           = take_frame || (latency_change && tokens_idle);
+  assign take_now       = take && (tokens_idle || new_zero);
+  assign old_due        = (handover_q != '0) || (take_frame && !new_zero);
+
+  // The due age comes from a register, off the path from lane_tx_slot. A take with no token in
+  // flight or with a new latency of 0 decides the answer from the take slot alone.
+  assign token_age      = {in_flight_q, launch};
+  assign rsp_expected   = take_now ? launch && new_zero : token_age[due_latency_q];
+
+  always_comb begin
+    for (int unsigned age = 1; age <= MAX_LATENCY; age++) begin
+      awaiting_mask[age] = age <= int'(due_latency_q);
+    end
+    in_flight = token_age[MAX_LATENCY-1:0] & awaiting_mask;
+    if (take_now) begin
+      in_flight = (MAX_LATENCY)'(launch && !new_zero);
+    end
+  end
+
+  // Latency in use and handover
+  always_comb begin
+    latency  = take ? tx_latency : latency_q;
+    handover = (handover_q != '0) ? handover_q - 1'b1 : '0;
+    if (take) begin
+      handover = '0;
+    end
+    if (take_frame && !new_zero) begin
+      handover = ((tx_latency < latency_q) ? tx_latency : latency_q) - 1'b1;
+    end
+    due_latency = (handover != '0) ? due_latency_q : latency;
+  end
+
+  // Token counts. They differ only while tokens of the old latency are in flight, and the
+  // dropped tokens leave the register count in the cycle in which they are cleared.
+  assign new_base       = take_frame ? '0 : new_tokens_q;
+  assign count_base     = old_due ? tokens_q : new_base;
+  assign word_after_sof = {1'b0, count_base} + (LATENCY_BITS + 1)'(launch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q   <= '0;
+      latency_q     <= '0;
+      due_latency_q <= '0;
+      handover_q    <= '0;
+      tokens_q      <= '0;
+      new_tokens_q  <= '0;
     end else begin
-      in_flight_q <= token_age[MAX_LATENCY-1:0] & awaiting_mask;
-      latency_q   <= latency;
+      in_flight_q   <= in_flight;
+      latency_q     <= latency;
+      due_latency_q <= due_latency;
+      handover_q    <= handover;
+      tokens_q      <= count_base + token_count_t'(launch) - token_count_t'(rsp_expected);
+      new_tokens_q  <= new_base + token_count_t'(launch) - token_count_t'(rsp_expected && !old_due);
     end
   end
 
   // FRAME AND BLOCK-ROW COUNT
   // The counters hold the place of the next word. The LLM starts one below 0, so the first sof
   // opens frame 0 like any other frame start.
-  logic       word_sof;
   logic       at_frame_start;
   logic       sof_error;
-  logic       started_q;
   logic       fill_row_q;
   row_word_t  next_word_q;
   block_row_t block_row_q;
@@ -122,7 +204,6 @@ module bdo_otl_tx
   placement_t placement;
   block_row_t placement_block_row;
 
-  assign word_sof       = otu_tx.valid && otu_tx.sof;
   assign at_frame_start = (block_row_q == '0) && (next_word_q == '0);
   assign sof_error      = rsp_expected && started_q && word_sof && !at_frame_start;
 
@@ -365,44 +446,118 @@ module bdo_otl_tx
   // The disable condition samples the reset net, which Verilator otherwise reports as a flop
   // input.
   /* verilator lint_off SYNCASYNCNET */
-  logic [MAX_LATENCY+PIPE_DEPTH-1:0] check_launch_q;  // bit k: launched k + 1 cycles ago
-  logic [LATENCY_BITS:0]             check_settled_q;  // cycles since a latency change, saturating
-  logic [LATENCY_BITS-1:0]           check_latency_q;
-  logic [LATENCY_BITS:0]             check_outstanding_q;  // slots not yet answered
+  // Reference of the take rule. Each slot is booked with its number for the cycle in which its
+  // word is due, and a take in traffic cancels the bookings due from the take slot's cycle on.
+  typedef logic [31:0] serial_t;
+  logic    [MAX_LATENCY:0]  check_booked_q;  // bit k: an earlier slot's word due in k cycles
+  serial_t                  check_serial_q [MAX_LATENCY+1];  // number of that slot
+  serial_t                  check_next_serial_q;
+  latency_t                 check_latency_q;
+  logic                     check_known_q;  // a sof was taken
+  frame_word_t              check_word_q;  // word of the next slot
+  logic    [PIPE_DEPTH-1:0] check_lane_q;  // bit k: a word was due k + 1 cycles ago
+
+  logic                     check_idle;
+  logic                     check_frame_slot;
+  logic                     check_take;
+  latency_t                 check_launch_latency;
+  logic    [MAX_LATENCY:0]  check_cancelled;
+  logic    [MAX_LATENCY:0]  check_kept;
+  logic    [MAX_LATENCY:0]  check_booked;
+  serial_t                  check_serial [MAX_LATENCY+1];
+
+  always_comb begin
+    check_idle           = check_booked_q == '0;
+    check_frame_slot     = launch && check_known_q && (check_word_q == '0);
+    check_take           = (tx_latency != check_latency_q) && (check_idle || check_frame_slot);
+    check_launch_latency = check_take ? tx_latency : check_latency_q;
+    for (int unsigned due = 0; due <= MAX_LATENCY; due++) begin
+      check_cancelled[due] = check_take && check_booked_q[due] && (due >= int'(tx_latency));
+    end
+    check_kept   = check_booked_q & ~check_cancelled;
+    check_booked = check_kept;
+    check_serial = check_serial_q;
+    if (launch) begin
+      check_booked[check_launch_latency] = 1'b1;
+      check_serial[check_launch_latency] = check_next_serial_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_launch_q      <= '0;
-      check_settled_q     <= '0;
+      check_booked_q      <= '0;
+      check_serial_q      <= '{default: '0};
+      check_next_serial_q <= '0;
       check_latency_q     <= '0;
-      check_outstanding_q <= '0;
+      check_known_q       <= 1'b0;
+      check_word_q        <= '0;
+      check_lane_q        <= '0;
     end else begin
-      check_launch_q      <= {check_launch_q[MAX_LATENCY+PIPE_DEPTH-2:0], launch};
-      check_latency_q     <= latency_q;
-      check_outstanding_q <= check_outstanding_q + (LATENCY_BITS + 1)'(launch)
-                             - (LATENCY_BITS + 1)'(rsp_expected);
-      if (latency_q != check_latency_q) begin
-        check_settled_q <= '0;
-      end else if (check_settled_q != '1) begin
-        check_settled_q <= check_settled_q + 1'b1;
+      check_booked_q <= check_booked >> 1;
+      for (int unsigned due = 0; due < MAX_LATENCY; due++) begin
+        check_serial_q[due] <= check_serial[due+1];
+      end
+      check_next_serial_q <= check_next_serial_q + serial_t'(launch);
+      check_latency_q     <= check_launch_latency;
+      check_lane_q        <= {check_lane_q[PIPE_DEPTH-2:0], check_booked[0]};
+      if (check_booked[0] && word_sof) begin
+        check_known_q <= 1'b1;
+        check_word_q  <= frame_word_t'(check_next_serial_q + serial_t'(launch) - check_serial[0]);
+      end else if (launch) begin
+        check_word_q <= (check_word_q == LAST_FRAME_WORD) ? '0 : check_word_q + 1'b1;
       end
     end
   end
 
-  // Fixed latency from the slot to lane_tx once the latency in use has settled
+  // The latency in use, the slot word and every expected word follow the reference
+  a_take_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    latency_q == check_latency_q);
+
+  a_take_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> check_idle || check_frame_slot);
+
+  a_slot_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (started_q == check_known_q) && (!started_q || (slot_word_q == check_word_q)));
+
+  a_word_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_expected == check_booked[0]);
+
+  // No lane_tx word for a dropped slot, and every other one PIPE_DEPTH after its word
   a_fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (latency_q == check_latency_q) && (int'(check_settled_q) > MAX_LATENCY + PIPE_DEPTH)
-    |-> lane_tx.valid == check_launch_q[int'(latency_q)+PIPE_DEPTH-1]);
+    lane_tx.valid == check_lane_q[PIPE_DEPTH-1]);
 
-  // Every slot is answered exactly once, and a latency change drops no token
+  // A take in traffic drops at most the old minus the new latency, and no slot is booked twice
+  a_drop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $countones(check_cancelled)
+    <= ((check_latency_q > tx_latency) ? int'(check_latency_q) - int'(tx_latency) : 0));
+
+  a_single_booking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch |-> !check_kept[check_launch_latency]);
+
+  // Token counts, and a handover that always ends before the next take
   a_tokens_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(check_outstanding_q) == $countones(in_flight_q));
+    int'(tokens_q) == $countones(in_flight_q));
 
-  a_latency_idle :
+  // The dropped tokens are still in the register in the cycle after the old latency was due
+  a_new_tokens :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (latency_q != check_latency_q) |-> $past(tokens_idle));
+    (new_tokens_q <= tokens_q) && (old_due || $past(old_due) || (new_tokens_q == tokens_q)));
+
+  a_handover_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (handover_q != '0) |-> !take && !tokens_idle && (due_latency_q != latency_q));
+
+  a_take_frame_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_frame |-> (latency_q != '0) && (due_latency_q == latency_q));
 
   a_event_pairs :
   assert property (@(posedge clk) disable iff (!rst_n)
