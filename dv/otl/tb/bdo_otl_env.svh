@@ -15,6 +15,13 @@ typedef struct {
   bit     sof;
 } tx_response_t;
 
+// A slot of the transmitter, with its lane_tx word once its own word is due
+typedef struct {
+  tx_slot_t   slot;
+  bit         resolved;
+  tx_expect_t expected;
+} tx_lane_slot_t;
+
 localparam int TX_LANE_DELAY = 3;  // lane_tx after the otu_tx word of its slot
 
 class bdo_otl_env;
@@ -45,21 +52,25 @@ class bdo_otl_env;
   int                   tx_missing;  // slots left without their word, never a word 0
   int                   tx_unexpected;  // words to send without a slot
   int                   tx_sof_shift;  // words skipped (positive) or repeated before the next sof
+  int                   tx_solid_words;  // slots in every cycle for this many words before word 0
   int                   tx_gap_request     = -1;  // empty cycles after the next slot
   int                   tx_gap_left        = -1;
   longint               tx_gap_slot;  // cycle of the slot that started the last gap
   tx_response_t         tx_responses       [$];
-  bit                   tx_word_due        [longint];  // cycles in which a word is expected
-  longint               tx_slot_cycles     [$];
-  int                   tx_slot_latency    [$];
-  tx_expect_t           tx_expected        [$];
+  bit                   tx_word_due        [longint];  // cycles in which the stand-in sends a word
+  longint               tx_word_zero_cycles[$];  // slots of word 0 of the stand-in's frames
+  tx_lane_slot_t        tx_lane_slots      [$];
+  longint               tx_dropped_lane    [longint];  // lane_tx cycle of a dropped slot, its slot
   bit                   loopback;
 
-  // Transmit latency: the register, the value taken and the last word due under it
+  // Transmit latency. The framer stand-in takes a new value as the framer
+  // takes CLIENT_LATENCY, and the transmitter as TX_LATENCY is taken.
   int                   tx_latency_written;  // TX_LATENCY as the DUT holds it
   int                   tx_latency_in_use;
-  longint               tx_last_due        = -1;
+  bdo_otl_tx_take       tx_take;
+  bdo_otl_tx_take       answer_take;
   longint               tx_take_cycles     [$];
+  longint               tx_slots_dropped;
   int                   lane_tx_latency    = -1;  // last measured
 
   // Results
@@ -71,6 +82,7 @@ class bdo_otl_env;
   longint               missing_sent;
   longint               sof_shifts_sent;
   longint               event_pulses       [3];  // missing, unexpected, sof error
+  longint               event_predicted    [3];  // the same from the model
 
   function new(input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     this.vif = vif;
@@ -78,6 +90,8 @@ class bdo_otl_env;
     far_end = new({$urandom, $urandom});
     tx_stream = new({$urandom, $urandom});
     tx_model = new();
+    tx_take = new();
+    answer_take = new();
     slot_gap = new();
     apb = new(vif);
     rx_sb = new(far_end, far_end.arrivals);
@@ -133,7 +147,7 @@ class bdo_otl_env;
     apb.write(OTL_REG_TX_CTRL, {26'h0, ctrl.tx_latency});
   endtask
 
-  // A new latency written while the slots run, taken once no word is awaited
+  // A new latency written while the slots run
   task write_tx_latency(input int latency);
     ctrl.tx_latency = 6'(latency);
     apb.write(OTL_REG_TX_CTRL, {26'h0, ctrl.tx_latency});
@@ -160,17 +174,20 @@ class bdo_otl_env;
     tx_model.reset();
     tx_responses.delete();
     tx_word_due.delete();
-    tx_slot_cycles.delete();
-    tx_slot_latency.delete();
-    tx_expected.delete();
+    tx_word_zero_cycles.delete();
+    tx_lane_slots.delete();
+    tx_dropped_lane.delete();
     foreach (event_pulses[i]) event_pulses[i] = 0;
+    foreach (event_predicted[i]) event_predicted[i] = 0;
     tx_slots = 0;
     tx_gap_request = -1;
     tx_gap_left = -1;
     tx_latency_written = 0;
     tx_latency_in_use = 0;
-    tx_last_due = -1;
+    tx_take.reset(0);
+    answer_take.reset(0);
     tx_take_cycles.delete();
+    tx_slots_dropped = 0;
     lane_tx_latency = -1;
     ctrl = default_ctrl();
     rx_sb.llm_restore = ctrl.llm_restore;
@@ -249,7 +266,11 @@ class bdo_otl_env;
     if (tx_gap_left == 0) begin
       tx_gap_left = -1;
       slot = 1;
-    end else slot = slot_gap.next();
+    end else begin
+      slot = slot_gap.next();
+      if (tx_solid_words > 0 && (tx_index == 0 || tx_index >= FRAME_WORDS - tx_solid_words))
+        slot = 1;
+    end
     if (slot && tx_gap_request >= 0) begin
       tx_gap_left = tx_gap_request;
       tx_gap_request = -1;
@@ -259,29 +280,56 @@ class bdo_otl_env;
   endfunction
 
   function void drive_transmit(input bit accepted);
-    bit slot = next_slot(accepted);
+    bit        slot = next_slot(accepted);
+    bit        answer_word_zero;
+    otu_word_t word = '0;
+    tx_slot_t  due_slot;
 
-    // A new latency is taken in a cycle in which no earlier slot awaits its
-    // word. The word of a slot is awaited up to and including its own cycle.
-    if (tx_latency_written != tx_latency_in_use && tx_last_due < cycle) begin
-      tx_latency_in_use = tx_latency_written;
+    if (slot && tx_sof_shift != 0 && tx_index > 8 && tx_index < FRAME_WORDS - 8) begin
+      tx_index += tx_sof_shift;
+      tx_sof_shift = 0;
+      sof_shifts_sent++;
+    end
+    answer_word_zero = slot && tx_index == 0;
+
+    // Stand-in take point: the answers of dropped slots are not sent
+    if (answer_take.take(cycle, slot, answer_word_zero)) begin
+      foreach (answer_take.dropped[i]) tx_word_due.delete(answer_take.dropped[i].due);
+      while (tx_responses.size() > 0 && tx_responses[$].cycle >= cycle + answer_take.in_use)
+        void'(tx_responses.pop_back());
+    end
+
+    // Transmitter take point: a dropped slot expects no word and gives no lane_tx word
+    if (tx_take.take(cycle, slot, tx_take.next_is_word_zero())) begin
+      tx_take_t taken = tx_take.takes[$];
       tx_take_cycles.push_back(cycle);
-      if (verbose) $display("cycle %0d: TX_LATENCY %0d taken", cycle, tx_latency_in_use);
+      tx_latency_in_use = tx_take.in_use;
+      foreach (tx_take.dropped[i])
+        tx_dropped_lane[tx_take.dropped[i].due + TX_LANE_DELAY] = tx_take.dropped[i].cycle;
+      foreach (tx_take.dropped[i])
+      foreach (tx_lane_slots[j])
+      if (tx_lane_slots[j].slot.ordinal == tx_take.dropped[i].ordinal) begin
+        tx_lane_slots.delete(j);
+        break;
+      end
+      tx_slots_dropped += taken.drops;
+      if (verbose)
+        $display("cycle %0d: TX_LATENCY %0d taken from %0d %s, %0d slots dropped", cycle,
+                 taken.to, taken.from, taken.word_zero ? "at a word-0 slot" : "with no slot awaiting",
+                 taken.drops);
     end
 
     vif.lane_tx_slot = slot;
     if (slot) begin
-      tx_response_t response;
-      tx_expect_t   expected;
-      bit           present = 1;
+      tx_response_t  response;
+      tx_lane_slot_t entry;
+      bit            present = 1;
       slots_sent++;
-      if (tx_sof_shift != 0 && tx_index > 8 && tx_index < FRAME_WORDS - 8) begin
-        tx_index += tx_sof_shift;
-        tx_sof_shift = 0;
-        sof_shifts_sent++;
+      if (answer_word_zero) begin
+        tx_word_zero_cycles.push_back(cycle);
+        if (tx_word_zero_cycles.size() > 16) void'(tx_word_zero_cycles.pop_front());
       end
-      response.cycle = cycle + longint'(tx_latency_in_use);
-      tx_last_due = response.cycle;
+      response.cycle = answer_take.launch(cycle).due;
       tx_word_due[response.cycle] = 1;
       response.data = tx_stream.word(tx_frame, tx_index);
       response.sof = tx_index == 0;
@@ -296,27 +344,43 @@ class bdo_otl_env;
         tx_frame++;
       end
       if (present) tx_responses.push_back(response);
-      expected = tx_model.take(present, response.data, response.sof);
-      tx_slot_cycles.push_back(cycle);
-      tx_slot_latency.push_back(tx_latency_in_use);
-      tx_expected.push_back(expected);
+      entry.slot = tx_take.launch(cycle);
+      entry.resolved = 0;
+      tx_lane_slots.push_back(entry);
     end
 
-    vif.otu_tx = '0;
     if (tx_responses.size() > 0 && tx_responses[0].cycle == cycle) begin
       tx_response_t response = tx_responses.pop_front();
-      vif.otu_tx.valid = 1'b1;
-      vif.otu_tx.data  = response.data;
-      vif.otu_tx.sof   = response.sof;
+      word.valid = 1'b1;
+      word.data  = response.data;
+      word.sof   = response.sof;
     end else if (accepted && tx_unexpected > 0 && $urandom_range(7) == 0 &&
                  !tx_word_due.exists(cycle)) begin
       tx_unexpected--;
       unexpected_sent++;
-      vif.otu_tx.valid = 1'b1;
-      vif.otu_tx.data  = {10{$urandom}};
-      vif.otu_tx.sof   = 1'b0;
+      word.valid = 1'b1;
+      word.data  = {10{$urandom}};
+      word.sof   = 1'b0;
     end
     if (tx_word_due.exists(cycle)) tx_word_due.delete(cycle);
+    vif.otu_tx = word;
+    void'(answer_take.due(cycle, due_slot));
+
+    // The transmitter's view of the word: a slot's own word, a missing one, or
+    // a word without a slot
+    if (tx_take.due(cycle, due_slot)) begin
+      tx_expect_t expected = tx_model.take(word.valid, word.data, word.sof);
+      if (!word.valid) event_predicted[0]++;
+      if (word.valid && word.sof && !tx_take.sof_taken(cycle, due_slot.ordinal))
+        fail("a sof restarts the word count in the cycle of a slot that decides a take");
+      foreach (tx_lane_slots[j])
+      if (tx_lane_slots[j].slot.ordinal == due_slot.ordinal) begin
+        tx_lane_slots[j].resolved = 1;
+        tx_lane_slots[j].expected = expected;
+        break;
+      end
+    end else if (word.valid) event_predicted[1]++;
+    event_predicted[2] = longint'(tx_model.sof_errors);
   endfunction
 
   function string status_text();
@@ -351,63 +415,76 @@ class bdo_otl_env;
     if (!request.psel || !request.penable || !request.pwrite || !vif.apb_rsp.pready) return;
     if (vif.apb_rsp.pslverr || request.paddr[APB_ADDR_W-1:2] != OTL_REG_TX_CTRL[APB_ADDR_W-1:2])
       return;
-    if (request.pstrb[0]) tx_latency_written = int'(request.pwdata[5:0]);
+    if (!request.pstrb[0]) return;
+    tx_latency_written = int'(request.pwdata[5:0]);
+    tx_take.written = tx_latency_written;
+    answer_take.written = tx_latency_written;
   endfunction
 
   function void check_lane_tx();
     if (vif.lane_tx.valid) begin
-      longint     slot_cycle;
-      int         latency;
-      int         expected_latency;
-      tx_expect_t expected;
-      if (tx_slot_cycles.size() == 0) fail("lane_tx valid with no slot behind it");
-      slot_cycle = tx_slot_cycles.pop_front();
-      expected_latency = tx_slot_latency.pop_front() + TX_LANE_DELAY;
-      expected = tx_expected.pop_front();
-      latency = int'(cycle - slot_cycle);
+      tx_lane_slot_t entry;
+      int            latency;
+      int            expected_latency;
+      if (tx_dropped_lane.exists(cycle))
+        fail($sformatf("lane_tx word for the slot of cycle %0d, which a latency take dropped",
+                       tx_dropped_lane[cycle]));
+      if (tx_lane_slots.size() == 0) fail("lane_tx valid with no slot behind it");
+      entry = tx_lane_slots.pop_front();
+      expected_latency = entry.slot.latency + TX_LANE_DELAY;
+      latency = int'(cycle - entry.slot.cycle);
       // Reported for the first slot after reset and after every take
       if (lane_tx_latency < 0 || lane_tx_latency != expected_latency)
         $display("TX LATENCY: lane_tx %0d cycles after its slot with TX_LATENCY %0d", latency,
-                 expected_latency - TX_LANE_DELAY);
+                 entry.slot.latency);
       lane_tx_latency = latency;
       if (latency != expected_latency)
         fail($sformatf(
              "lane_tx %0d cycles after the slot of cycle %0d, expected %0d (TX_LATENCY %0d)",
              latency,
-             slot_cycle,
+             entry.slot.cycle,
              expected_latency,
-             expected_latency - TX_LANE_DELAY
+             entry.slot.latency
              ));
+      if (!entry.resolved) fail($sformatf("lane_tx for the slot of cycle %0d before its word",
+                                          entry.slot.cycle));
       lane_tx_checked++;
-      if (vif.lane_tx.data !== expected.data)
+      if (vif.lane_tx.data !== entry.expected.data)
         fail($sformatf(
              "lane_tx word of slot %0d (lane word %0d)\n  seen     %h\n  expected %h",
-             slot_cycle,
-             expected.tag,
+             entry.slot.cycle,
+             entry.expected.tag,
              vif.lane_tx.data,
-             expected.data
+             entry.expected.data
              ));
       lane_tx_data_checked++;
-      if (expected.tag == NEVER) lane_tx_zero++;
-      if (loopback) far_end.loop_push(vif.lane_tx.data, expected.tag);
+      if (entry.expected.tag == NEVER) lane_tx_zero++;
+      if (tx_dropped_lane.size() > 64) begin
+        longint oldest;
+        void'(tx_dropped_lane.first(oldest));
+        tx_dropped_lane.delete(oldest);
+      end
+      if (loopback) far_end.loop_push(vif.lane_tx.data, entry.expected.tag);
     end
-    if (tx_slot_cycles.size() > 0 &&
-        cycle >= tx_slot_cycles[0] + longint'(tx_slot_latency[0] + TX_LANE_DELAY))
+    if (tx_lane_slots.size() > 0 &&
+        cycle >= tx_lane_slots[0].slot.cycle + longint'(tx_lane_slots[0].slot.latency + TX_LANE_DELAY))
       fail($sformatf(
            "the slot of cycle %0d gave no lane_tx word %0d cycles later",
-           tx_slot_cycles[0],
-           tx_slot_latency[0] + TX_LANE_DELAY
+           tx_lane_slots[0].slot.cycle,
+           tx_lane_slots[0].slot.latency + TX_LANE_DELAY
            ));
   endfunction
 
   // End of test
   task finish(input string name);
     wait_cycles(200);
-    if (tx_slot_cycles.size() > 0 && tx_slots)
-      $display("%0d slots still in flight", tx_slot_cycles.size());
+    if (tx_lane_slots.size() > 0 && tx_slots)
+      $display("%0d slots still in flight", tx_lane_slots.size());
     $display("%s", rx_sb.summary());
     $display("lane_tx: %0d slots, %0d words, %0d with data checked, %0d of them all-zero",
              slots_sent, lane_tx_checked, lane_tx_data_checked, lane_tx_zero);
+    if (tx_take.takes.size() > 0)
+      $display("TX_LATENCY: %0d takes, %0d slots dropped", tx_take.takes.size(), tx_slots_dropped);
     $display("TEST PASSED: %s", name);
     $finish;
   endtask

@@ -17,6 +17,7 @@
 `include "tests/rx_llm_restore.svh"
 `include "tests/rx_impairments.svh"
 `include "tests/tx_striping.svh"
+`include "tests/tx_latency_take.svh"
 `include "tests/tx_interface_errors.svh"
 `include "tests/tx_loopback.svh"
 `include "tests/alarm_registry.svh"
@@ -45,6 +46,8 @@ function automatic bdo_otl_test_base create_test(input string name,
     `BDO_OTL_TEST(tx_striping)
     "tx_latency_sweep": `BDO_OTL_TEST(tx_latency_sweep)
     "tx_latency_traffic": `BDO_OTL_TEST(tx_latency_traffic)
+    "tx_latency_up", "tx_latency_down", "tx_latency_down_gaps", "tx_latency_down_stopped":
+    `BDO_OTL_TEST(tx_latency_take)
     "tx_missing_word", "tx_unexpected_word", "tx_sof_early", "tx_sof_late", "tx_sof_row_early",
     "tx_sof_row_late":
     `BDO_OTL_TEST(tx_interface_errors)
