@@ -3,6 +3,13 @@
 // the one-second strobe, and checks the chain at three points: line_tx against
 // the slots, otu_rx against line_tx, and client_rx against the client payload.
 
+// An OTL slot, with its lane_tx word once its otu_tx word is due
+typedef struct {
+  tx_slot_t   slot;
+  bit         resolved;
+  tx_expect_t expected;
+} sys_lane_slot_t;
+
 class bdo_sys_env;
 
   virtual bdo_tb_if     framer_if;
@@ -37,11 +44,24 @@ class bdo_sys_env;
   longint               tx_frame;  // frame of the latest client request
   int                   tx_index;
   longint               requests;
-  longint               framer_slots            [$];  // slot cycles awaiting line_tx
-  longint               otl_slots               [$];  // slot cycles awaiting lane_tx
-  tx_expect_t           lane_tx_expected        [$];
+  tx_slot_t             framer_slots            [$];  // slots awaiting line_tx
+  sys_lane_slot_t       otl_slots               [$];  // slots awaiting lane_tx
   longint               line_tx_words;
   longint               lane_tx_words;
+
+  // Latencies. The framer and its client take CLIENT_LATENCY at the framer's
+  // take point, the OTL transmitter takes TX_LATENCY at its own, and each
+  // tracker drops the slots that its rule drops.
+  int                   client_latency          = CLIENT_LATENCY_TB;  // programmed at bring-up
+  bdo_otl_tx_take       framer_take;
+  bdo_otl_tx_take       otl_take;
+  longint               framer_write_cycle;  // PREADY of the last CLIENT_LATENCY write
+  longint               otl_write_cycle;
+  longint               framer_drops;
+  longint               otl_drops;
+  longint               sof_error_pulses;  // OTL misplaced sof events seen
+  longint               slip_frame              = NEVER;  // first striped frame after the last lossy take
+  int                   slip_words;  // lane words every logical lane lost there
 
   // line_tx words kept for the otu_rx check, sent_base is the index of sent_words[0]
   int                   keep_words              = 8 * FRAME_WORDS;
@@ -49,12 +69,19 @@ class bdo_sys_env;
   bit                   sent_sof                [$];
   longint               sent_base;
 
-  // otu_rx
+  // otu_rx. After a lossy take the far end keeps its alignment on slipped
+  // lanes, so from the first word that departs from line_tx nothing is
+  // compared until it leaves alignment.
   longint               otu_next;  // line_tx index the next otu_rx word must carry
   longint               otu_words_checked;
   longint               otu_starts;
+  bit                   otu_slip_expected;
+  longint               otu_slip_cycle          = NEVER;  // first word that departed
+  longint               otu_skipped;
 
-  // client_rx
+  // client_rx. Held after a lossy take until the test has seen the recovery,
+  // because the far-end framer may frame on the slipped stream.
+  bit                   client_hold;
   longint               framer_clean_since;
   bit                   client_active;  // the frame on client_rx is checked
   longint               client_frame;
@@ -81,6 +108,9 @@ class bdo_sys_env;
     lanes.loopback = 1;
     slot_gap = new();
     striping = new();
+    framer_take = new();
+    otl_take = new();
+    lanes.arrivals.keep_words = 48 * FRAME_LANE_WORDS;
     payload = new({$urandom, $urandom});
     recorder = new();
   endfunction
@@ -106,8 +136,19 @@ class bdo_sys_env;
     response_data.delete();
     framer_slots.delete();
     otl_slots.delete();
-    lane_tx_expected.delete();
     striping.reset();
+    framer_take.reset(CLIENT_LATENCY_RESET);
+    framer_take.count_from_reset();
+    otl_take.reset(0);
+    framer_write_cycle = NEVER;
+    otl_write_cycle = NEVER;
+    framer_drops = 0;
+    otl_drops = 0;
+    sof_error_pulses = 0;
+    slip_frame = NEVER;
+    otu_slip_expected = 0;
+    otu_slip_cycle = NEVER;
+    client_hold = 0;
     sent_words.delete();
     sent_sof.delete();
     sent_base = 0;
@@ -127,7 +168,7 @@ class bdo_sys_env;
   // Every trail is terminated, and transmit PSI[0] carries the expected PT.
   task program_framer();
     framer_apb.write(REG_ALIGN_CTRL, {4'h0, 12'(lom_frames), 4'h0, 12'(lof_frames)});
-    framer_apb.write(REG_TX_CTRL, 32'(CLIENT_LATENCY_TB));
+    framer_apb.write(REG_TX_CTRL, 32'(client_latency));
     for (int t = 0; t < num_trails(framer_cfg); t++)
       framer_apb.write(REG_TRAIL_CTRL + reg_addr_t'(4 * t), {17'h0, STAT_NORMAL, 10'h0,
                                                               MODE_TERMINATE});
@@ -142,7 +183,11 @@ class bdo_sys_env;
   endtask
 
   function int unsigned otl_tx_latency();
-    return CLIENT_LATENCY_TB + FRAMER_TX_DEPTH + FEC_TX_DELAY;
+    return otl_latency_for(client_latency);
+  endfunction
+
+  static function int unsigned otl_latency_for(input int unsigned framer_latency);
+    return framer_latency + FRAMER_TX_DEPTH + FEC_TX_DELAY;
   endfunction
 
   // MAIN LOOP
@@ -166,6 +211,7 @@ class bdo_sys_env;
         @(negedge framer_if.clk);
         check_outputs();
         drive_inputs();
+        take_otu_tx();
 
         // client_tx_req follows the slot in the same cycle through both blocks
         #0.5ns;
@@ -200,10 +246,7 @@ class bdo_sys_env;
     // Gearbox slots at 408 words per 467 cycles on average
     slot = accepted && slots_enable && slot_gap.next();
     otl_if.lane_tx_slot = slot;
-    if (slot) begin
-      framer_slots.push_back(cycle);
-      otl_slots.push_back(cycle);
-    end
+    if (accepted) launch_slot(slot);
 
     framer_if.client_tx_rsp = '0;
     if (response_due.size() > 0 && response_due[0] == cycle) begin
@@ -222,7 +265,54 @@ class bdo_sys_env;
     end
   endfunction
 
-  // Client requests follow the framer's transmit frame from word 0 of frame 0
+  // TAKE POINTS AND SLOTS
+  // The client answers the framer's request with the latency the framer
+  // uses, and sends nothing for a request that a decrease drops.
+  function void launch_slot(input bit slot);
+    tx_slot_t launched;
+    if (framer_take.take(cycle, slot, framer_take.next_is_word_zero())) begin
+      tx_take_t taken = framer_take.takes[$];
+      framer_drops += taken.drops;
+      repeat (taken.drops) begin
+        void'(framer_slots.pop_back());
+        void'(response_due.pop_back());
+        void'(response_data.pop_back());
+      end
+      if (verbose || taken.drops > 0)
+        $display("cycle %0d: CLIENT_LATENCY %0d taken from %0d %s, %0d requests dropped", cycle,
+                 taken.to, taken.from, taken.word_zero ? "at word 0" : "with no response due",
+                 taken.drops);
+    end
+    if (otl_take.take(cycle, slot, otl_take.next_is_word_zero())) begin
+      tx_take_t taken = otl_take.takes[$];
+      otl_drops += taken.drops;
+      repeat (taken.drops) void'(otl_slots.pop_back());
+      if (taken.drops > 0) begin
+        otu_slip_expected = 1;
+        otu_slip_cycle = NEVER;
+        client_hold = 1;
+      end
+      if (verbose || taken.drops > 0)
+        $display("cycle %0d: TX_LATENCY %0d taken from %0d %s, %0d slots dropped", cycle, taken.to,
+                 taken.from, taken.word_zero ? "at a word-0 slot" : "with no slot awaiting",
+                 taken.drops);
+    end
+    if (!slot) begin
+      void'(framer_take.due(cycle, launched));
+      return;
+    end
+
+    launched = framer_take.launch(cycle);
+    framer_slots.push_back(launched);
+    tx_frame = launched.ordinal / FRAME_WORDS;
+    tx_index = int'(launched.ordinal % FRAME_WORDS);
+    response_due.push_back(launched.due);
+    response_data.push_back(payload.word(tx_frame, tx_index));
+    void'(framer_take.due(cycle, launched));
+    otl_slots.push_back('{slot: otl_take.launch(cycle), resolved: 0, expected: '{default: 0}});
+  endfunction
+
+  // Each request carries the markers of the framer's word count from reset
   function void sample_requests();
     client_tx_req_t request = framer_if.client_tx_req;
     if (cycle < accept_from) return;
@@ -231,34 +321,79 @@ class bdo_sys_env;
     if (request.valid !== otl_if.otu_tx_slot)
       fail("client_tx_req.valid differs from the framer's line_tx_slot in the same cycle");
     if (!request.valid) return;
-    if (request.sof) begin
-      if (tx_frame >= 0 && tx_index != FRAME_WORDS - 1)
-        fail($sformatf("client request sof after word %0d of frame %0d", tx_index, tx_frame));
-      tx_frame++;
-      tx_index = 0;
-    end else begin
-      if (tx_frame < 0) fail("first client request after reset has no sof");
-      tx_index++;
-    end
-    if (int'(request.row) * ROW_WORDS + int'(request.word) != tx_index ||
-        request.mfas != mfas_t'(tx_frame))
-      fail($sformatf("client request row %0d word %0d MFAS %0d, expected word %0d of frame %0d",
-                     request.row, request.word, request.mfas, tx_index, tx_frame));
+    if (request.sof != (tx_index == 0) || int'(request.row) * ROW_WORDS + int'(request.word) !=
+        tx_index || request.mfas != mfas_t'(tx_frame))
+      fail($sformatf(
+           "client request sof %0d row %0d word %0d MFAS %0d, expected word %0d of frame %0d",
+           request.sof,
+           request.row,
+           request.word,
+           request.mfas,
+           tx_index,
+           tx_frame
+           ));
     requests++;
-    response_due.push_back(cycle + CLIENT_LATENCY_TB);
-    response_data.push_back(payload.word(tx_frame, tx_index));
+  endfunction
+
+  // The OTL transmitter's view of otu_tx in this cycle, after the slot
+  function void take_otu_tx();
+    otu_word_t      word = otl_if.otu_tx;
+    tx_slot_t       slot;
+    sys_lane_slot_t entry;
+    int             sof_errors;
+    if (cycle < accept_from) return;
+    if (otl_if.tx_events.missing || otl_if.tx_events.unexpected)
+      fail($sformatf("OTL transmit event %b (missing, unexpected, sof)", otl_if.tx_events));
+    if (otl_if.tx_events.sof_error) sof_error_pulses++;
+    if (!otl_take.due(cycle, slot)) begin
+      if (word.valid) fail("otu_tx word in a cycle in which no OTL slot awaits one");
+      return;
+    end
+    if (!word.valid) fail($sformatf("no otu_tx word for the OTL slot of cycle %0d", slot.cycle));
+    sof_errors = striping.sof_errors;
+    entry.expected = striping.take(1, word.data, word.sof);
+    if (word.sof && !otl_take.sof_taken(cycle, slot.ordinal))
+      fail("a sof restarts the OTL word count in the cycle of a slot that decides a take");
+    if (striping.sof_errors > sof_errors) begin
+      slip_frame = striping.frame;
+      slip_words = otl_take.takes[$].drops;
+    end
+    foreach (otl_slots[i])
+    if (otl_slots[i].slot.ordinal == slot.ordinal) begin
+      otl_slots[i].resolved = 1;
+      otl_slots[i].expected = entry.expected;
+      break;
+    end
+    if (sof_error_pulses > longint'(striping.sof_errors))
+      fail($sformatf("%0d OTL misplaced-sof events, the lane model has %0d", sof_error_pulses,
+                     striping.sof_errors));
+  endfunction
+
+  // Latency writes of both blocks, taken from the cycle of their PREADY
+  function void watch_latency_writes();
+    apb_req_t framer_request = framer_if.apb_req;
+    apb_req_t otl_request = otl_if.apb_req;
+    if (framer_request.psel && framer_request.penable && framer_request.pwrite &&
+        framer_if.apb_rsp.pready && !framer_if.apb_rsp.pslverr && framer_request.pstrb[0] &&
+        framer_request.paddr[APB_ADDR_W-1:2] == REG_TX_CTRL[APB_ADDR_W-1:2]) begin
+      framer_take.written = int'(framer_request.pwdata[3:0]);
+      framer_write_cycle = cycle;
+    end
+    if (otl_request.psel && otl_request.penable && otl_request.pwrite && otl_if.apb_rsp.pready &&
+        !otl_if.apb_rsp.pslverr && otl_request.pstrb[0] &&
+        otl_request.paddr[APB_ADDR_W-1:2] == OTL_REG_TX_CTRL[APB_ADDR_W-1:2]) begin
+      otl_take.written = int'(otl_request.pwdata[5:0]);
+      otl_write_cycle = cycle;
+    end
   endfunction
 
   // CHECKS
   function void check_outputs();
     if (cycle < accept_from) return;
     recorder.sample(cycle, framer_if.align, otl_if.block_status, otl_if.lane_status,
-                    otl_if.period_tick, otl_if.stop_tick);
-    if (otl_if.tx_events != '0)
-      fail($sformatf("OTL transmit event %b (missing, unexpected, sof)", otl_if.tx_events));
+                    otl_if.lane_errors, otl_if.period_tick, otl_if.stop_tick);
+    watch_latency_writes();
     check_line_tx();
-    if (otl_if.otu_tx.valid)
-      lane_tx_expected.push_back(striping.take(1, otl_if.otu_tx.data, otl_if.otu_tx.sof));
     check_lane_tx();
     check_otu_rx();
     if (framer_if.line_rx.valid) last_line_valid = cycle;
@@ -269,12 +404,20 @@ class bdo_sys_env;
 
   function void check_line_tx();
     line_tx_t word = framer_if.line_tx;
+    tx_slot_t slot;
+    if (framer_slots.size() > 0 &&
+        cycle > framer_slots[0].cycle + longint'(framer_slots[0].latency + FRAMER_TX_DEPTH))
+      fail($sformatf("no line_tx word L + 3 = %0d cycles after the slot of cycle %0d",
+                     framer_slots[0].latency + FRAMER_TX_DEPTH, framer_slots[0].cycle));
     if (!word.valid) return;
     if (framer_slots.size() == 0) fail("line_tx valid with no slot behind it");
-    if (cycle - framer_slots.pop_front() != longint'(CLIENT_LATENCY_TB + FRAMER_TX_DEPTH))
-      fail("line_tx is not L + 3 cycles after its slot");
-    if (word.sof != (line_tx_words % FRAME_WORDS == 0))
-      fail($sformatf("line_tx word %0d has sof %0d", line_tx_words, word.sof));
+    slot = framer_slots.pop_front();
+    if (cycle - slot.cycle != longint'(slot.latency + FRAMER_TX_DEPTH))
+      fail($sformatf("line_tx %0d cycles after the slot of cycle %0d, expected L + 3 = %0d",
+                     cycle - slot.cycle, slot.cycle, slot.latency + FRAMER_TX_DEPTH));
+    if (word.sof != (slot.ordinal % FRAME_WORDS == 0))
+      fail($sformatf("line_tx word %0d of frame %0d has sof %0d", slot.ordinal % FRAME_WORDS,
+                     slot.ordinal / FRAME_WORDS, word.sof));
     line_tx_words++;
     sent_words.push_back(word.data);
     sent_sof.push_back(word.sof);
@@ -286,20 +429,25 @@ class bdo_sys_env;
   endfunction
 
   function void check_lane_tx();
-    longint     latency;
-    tx_expect_t expected;
+    longint         latency;
+    sys_lane_slot_t entry;
+    if (otl_slots.size() > 0 &&
+        cycle > otl_slots[0].slot.cycle + longint'(otl_slots[0].slot.latency + OTL_TX_DEPTH))
+      fail($sformatf("no lane_tx word TX_LATENCY + %0d = %0d cycles after the slot of cycle %0d",
+                     OTL_TX_DEPTH, otl_slots[0].slot.latency + OTL_TX_DEPTH,
+                     otl_slots[0].slot.cycle));
     if (!otl_if.lane_tx.valid) return;
     if (otl_slots.size() == 0) fail("lane_tx valid with no slot behind it");
-    latency = cycle - otl_slots.pop_front();
-    if (latency != longint'(otl_tx_latency() + OTL_TX_DEPTH))
-      fail($sformatf("lane_tx %0d cycles after its slot, expected TX_LATENCY + %0d = %0d", latency,
-                     OTL_TX_DEPTH, otl_tx_latency() + OTL_TX_DEPTH));
-    if (lane_tx_expected.size() == 0) fail("lane_tx valid with no otu_tx word behind it");
-    expected = lane_tx_expected.pop_front();
-    if (expected.check && otl_if.lane_tx.data !== expected.data)
+    entry = otl_slots.pop_front();
+    latency = cycle - entry.slot.cycle;
+    if (latency != longint'(entry.slot.latency + OTL_TX_DEPTH))
+      fail($sformatf("lane_tx %0d cycles after the slot of cycle %0d, expected TX_LATENCY + %0d = %0d",
+                     latency, entry.slot.cycle, OTL_TX_DEPTH, entry.slot.latency + OTL_TX_DEPTH));
+    if (!entry.resolved) fail("lane_tx valid before the otu_tx word of its slot");
+    if (otl_if.lane_tx.data !== entry.expected.data)
       fail($sformatf({"lane_tx word %0d differs from the striping of otu_tx\n",
                       "  seen     %h\n  expected %h"}, lane_tx_words, otl_if.lane_tx.data,
-                     expected.data));
+                     entry.expected.data));
     lane_tx_words++;
 
     // The skew model starts with the first word, so that its fill bits delay
@@ -308,16 +456,23 @@ class bdo_sys_env;
       lanes.start(0);
       lanes_running = 1;
     end
-    lanes.loop_push(otl_if.lane_tx.data, NEVER);
+    lanes.loop_push(otl_if.lane_tx.data, entry.expected.tag);
   endfunction
 
   // Each alignment starts at a frame that line_tx sent, and from there every
   // word follows in order
   function void check_otu_rx();
     otu_word_t word = otl_if.otu_rx;
-    if (!otl_if.block_status.aligned) otu_next = NEVER;
+    if (!otl_if.block_status.aligned) begin
+      otu_next = NEVER;
+      otu_slip_expected = 0;
+    end
     if (!word.valid) return;
     if (!otl_if.block_status.aligned) fail("otu_rx word while the OTL block is not aligned");
+    if (otu_slip_cycle != NEVER && otu_slip_expected) begin
+      otu_skipped++;
+      return;
+    end
     if (otu_next == NEVER) begin
       if (!word.sof) fail("first otu_rx word after alignment has no sof");
       foreach (sent_words[i])
@@ -330,6 +485,15 @@ class bdo_sys_env;
     end
     if (otu_next < sent_base || otu_next >= sent_base + longint'(sent_words.size()))
       fail($sformatf("otu_rx word for line_tx word %0d, which is not kept", otu_next));
+    if (otu_slip_expected &&
+        (word.data !== sent_words[otu_next-sent_base] || word.sof !== sent_sof[otu_next-sent_base]))
+    begin
+      otu_slip_cycle = cycle;
+      otu_skipped++;
+      $display("cycle %0d: otu_rx departs from line_tx at word %0d of frame %0d", cycle,
+               otu_next % FRAME_WORDS, otu_next / FRAME_WORDS);
+      return;
+    end
     if (word.data !== sent_words[otu_next-sent_base] || word.sof !== sent_sof[otu_next-sent_base])
       fail($sformatf(
            {"otu_rx differs from line_tx word %0d (word %0d of its frame)\n",
@@ -351,7 +515,8 @@ class bdo_sys_env;
   // consecutive and complete.
   function void check_client_rx();
     client_rx_t word = framer_if.client_rx;
-    bit clean = framer_if.align == '0 && !framer_if.status.action.ais && !word.signal_fail;
+    bit clean = framer_if.align == '0 && !framer_if.status.action.ais && !word.signal_fail &&
+        !client_hold;
     if (!clean) begin
       framer_clean_since = NEVER;
       client_active = 0;
@@ -504,11 +669,17 @@ class bdo_sys_env;
                           $sformatf("LANE_STICKY of position %0d", s));
   endtask
 
-  // Events that must never have happened since reset
+  // Events that must never have happened since reset. The latency drop and
+  // misplaced-sof bits are cleared before each latency change and checked
+  // after it, so here they must hold what the models saw since.
   task check_events_since_reset();
     expect_framer_register(REG_EVENT_STICKY, 32'h3, '0, "EVENT_STICKY missing and unexpected");
     expect_framer_register(FRAMER_REG_CHAN_STICKY, 32'h1, '0, "CHAN_STICKY PLM");
-    expect_otl_register(OTL_REG_BLOCK_STICKY, 32'h0000_0700, '0, "BLOCK_STICKY transmit events");
+    expect_otl_register(OTL_REG_BLOCK_STICKY, 32'h0000_0300, '0,
+                        "BLOCK_STICKY missing and unexpected words");
+    if (sof_error_pulses != longint'(striping.sof_errors))
+      fail($sformatf("%0d OTL misplaced-sof events, the lane model has %0d", sof_error_pulses,
+                     striping.sof_errors));
   endtask
 
   // ONE-SECOND LATCH

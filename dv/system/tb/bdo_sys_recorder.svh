@@ -50,6 +50,7 @@ class bdo_sys_recorder;
   longint    period_ticks[$];
   longint    stop_ticks  [PHY_LANES][$];
   longint    client_sofs [$];  // framer frame boundaries, seen on client_rx
+  longint    fas_errors  [OTL_LANES][$];  // FAS error pulses of each position
 
   function void clear();
     primed = 0;
@@ -57,6 +58,7 @@ class bdo_sys_recorder;
     client_sofs.delete();
     for (int id = 0; id < SYS_SIGNALS; id++) edges[id].delete();
     for (int p = 0; p < PHY_LANES; p++) stop_ticks[p].delete();
+    for (int s = 0; s < OTL_LANES; s++) fas_errors[s].delete();
   endfunction
 
   function new();
@@ -65,7 +67,8 @@ class bdo_sys_recorder;
 
   function void sample(input longint cycle, input rx_align_t framer_align,
                        input otl_block_status_t block, input lane_status_t [OTL_LANES-1:0] lanes,
-                       input logic period_tick, input logic [PHY_LANES-1:0] stop_tick);
+                       input lane_errors_t [OTL_LANES-1:0] errors, input logic period_tick,
+                       input logic [PHY_LANES-1:0] stop_tick);
     bit now[SYS_SIGNALS];
     now[FRAMER_OOF]    = framer_align.oof;
     now[FRAMER_LOF]    = framer_align.lof;
@@ -90,6 +93,7 @@ class bdo_sys_recorder;
     primed = 1;
     if (period_tick) period_ticks.push_back(cycle);
     for (int p = 0; p < PHY_LANES; p++) if (stop_tick[p]) stop_ticks[p].push_back(cycle);
+    for (int s = 0; s < OTL_LANES; s++) if (errors[s].fas) fas_errors[s].push_back(cycle);
   endfunction
 
   // QUERIES
@@ -103,6 +107,20 @@ class bdo_sys_recorder;
   function int edge_count(input int id, input longint from, input longint to);
     int count = 0;
     foreach (edges[id][i]) if (edges[id][i].cycle >= from && edges[id][i].cycle <= to) count++;
+    return count;
+  endfunction
+
+  // Value in cycle at, from the edges before it
+  function bit value_at(input int id, input longint at, input bit initial_value);
+    bit now = initial_value;
+    foreach (edges[id][i]) if (edges[id][i].cycle <= at) now = edges[id][i].value;
+    return now;
+  endfunction
+
+  function int fas_error_count(input int position, input longint from, input longint to);
+    int count = 0;
+    foreach (fas_errors[position][i])
+    if (fas_errors[position][i] >= from && fas_errors[position][i] <= to) count++;
     return count;
   endfunction
 

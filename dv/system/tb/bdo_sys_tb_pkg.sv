@@ -20,6 +20,7 @@ package bdo_sys_tb_pkg;
 
   // Framer registers that the shared register list leaves out
   localparam reg_addr_t FRAMER_REG_PT_STATUS = 16'h0308;
+  localparam reg_addr_t FRAMER_REG_TX_STATUS = 16'h0310;
   localparam reg_addr_t FRAMER_REG_DEFECT_STATUS = 16'h0400;  // + 4t
   localparam reg_addr_t FRAMER_REG_ALIGN_STICKY = 16'h0500;
   localparam reg_addr_t FRAMER_REG_ACTION_STICKY = 16'h0504;

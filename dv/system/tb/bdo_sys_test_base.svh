@@ -104,25 +104,38 @@ class bdo_sys_test_base;
   // After a latch that discards the counts of the bring-up, every strobe
   // latches zero counts in both blocks, the probes stay clean in every cycle,
   // and every word on otu_rx and client_rx is checked.
+  longint clean_client_words;
+  longint clean_otu_words;
+
   task clean_run(input int intervals, input int interval_frames);
-    longint client_words = env.client_words_checked;
-    longint otu_words = env.otu_words_checked;
-    longint needed = longint'(intervals * interval_frames) * FRAME_WORDS;
+    open_clean();
+    for (int i = 1; i <= intervals; i++) clean_interval(i * interval_frames, interval_frames);
+    close_clean(intervals * interval_frames);
+  endtask
+
+  task open_clean();
+    clean_client_words = env.client_words_checked;
+    clean_otu_words = env.otu_words_checked;
     wait_settled(bring_up_frames);
     env.clear_sticky();
     env.strobe_and_wait();
     env.check_counts(0, "of the latch that opens the clean run");
     env.require_clean = 1;
-    for (int i = 1; i <= intervals; i++) begin
-      env.wait_frames(interval_frames);
-      env.strobe_and_wait();
-      env.check_counts(1, $sformatf("after %0d clean frames", i * interval_frames));
-    end
+  endtask
+
+  task clean_interval(input int frames_so_far, input int frames);
+    env.wait_frames(frames);
+    env.strobe_and_wait();
+    env.check_counts(1, $sformatf("after %0d clean frames", frames_so_far));
+  endtask
+
+  task close_clean(input int frames);
+    longint client_words = env.client_words_checked - clean_client_words;
+    longint otu_words = env.otu_words_checked - clean_otu_words;
+    longint needed = longint'(frames) * FRAME_WORDS;
     env.check_status_clean();
     env.check_sticky_clean();
     env.require_clean = 0;
-    client_words = env.client_words_checked - client_words;
-    otu_words = env.otu_words_checked - otu_words;
     $display("cycle %0d: clean run checked %0d client_rx and %0d otu_rx words", env.cycle,
              client_words, otu_words);
     if (client_words < needed || otu_words < needed)
@@ -165,6 +178,19 @@ class bdo_sys_test_base;
     if (seen != count)
       env.fail($sformatf("%s changed %0d times from cycle %0d to %0d, expected %0d",
                          signal_name(id), seen, from, to, count));
+  endfunction
+
+  // Frame boundaries are taken from client_rx sof, which lies a few cycles
+  // from the framer edge that the same boundary decides
+  function void expect_frames(input string what, input longint start, input longint seen,
+                              input int frames);
+    int boundaries;
+    if (seen == NEVER) env.fail($sformatf("%s not seen", what));
+    boundaries = env.recorder.sof_count(start - 32, seen + 32);
+    if (boundaries != frames)
+      env.fail($sformatf("%s at cycle %0d after %0d frame boundaries, expected %0d", what, seen,
+                         boundaries, frames));
+    $display("%s at cycle %0d, frame boundary %0d as expected", what, seen, boundaries);
   endfunction
 
   virtual task finish();

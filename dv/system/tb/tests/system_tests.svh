@@ -231,20 +231,9 @@ class system_lane_cut extends bdo_sys_test_base;
     expect_frames("framer dLOM clear", framer_in_multiframe,
                   record.first_edge(FRAMER_LOM, 0, restore), env.lom_frames);
   endfunction
-
-  // Frame boundaries are taken from client_rx sof, which lies a few cycles
-  // from the framer edge that the same boundary decides
-  function void expect_frames(input string what, input longint start, input longint seen,
-                              input int frames);
-    int boundaries;
-    if (seen == NEVER) env.fail($sformatf("%s not seen", what));
-    boundaries = env.recorder.sof_count(start - 32, seen + 32);
-    if (boundaries != frames)
-      env.fail($sformatf("%s at cycle %0d after %0d frame boundaries, expected %0d", what, seen,
-                         boundaries, frames));
-    $display("%s at cycle %0d, frame boundary %0d as expected", what, seen, boundaries);
-  endfunction
 endclass
+
+`include "tests/system_latency.svh"
 
 // A test name selects its class
 function automatic bdo_sys_test_base create_test(input string name,
@@ -258,6 +247,10 @@ function automatic bdo_sys_test_base create_test(input string name,
     end
     "system_lane_cut": begin
       system_lane_cut test = new(name, framer_if, otl_if, framer_cfg);
+      return test;
+    end
+    "system_latency_change", "system_latency_lossless": begin
+      system_latency test = new(name, framer_if, otl_if, framer_cfg);
       return test;
     end
     default: return null;
