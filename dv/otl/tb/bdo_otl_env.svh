@@ -426,7 +426,10 @@ class bdo_otl_env;
       tx_lane_slot_t entry;
       int            latency;
       int            expected_latency;
-      if (tx_dropped_lane.exists(cycle))
+      // A dropped slot due with the take slot's word shares its lane_tx cycle
+      if (tx_dropped_lane.exists(cycle) && (tx_lane_slots.size() == 0 ||
+          tx_lane_slots[0].slot.cycle + longint'(tx_lane_slots[0].slot.latency + TX_LANE_DELAY) !=
+          cycle))
         fail($sformatf("lane_tx word for the slot of cycle %0d, which a latency take dropped",
                        tx_dropped_lane[cycle]));
       if (tx_lane_slots.size() == 0) fail("lane_tx valid with no slot behind it");
