@@ -53,10 +53,12 @@ class bdo_otl_env;
   int                   tx_unexpected;  // words to send without a slot
   int                   tx_sof_shift;  // words skipped (positive) or repeated before the next sof
   int                   tx_solid_words;  // slots in every cycle for this many words before word 0
+  bit                   tx_answer_dropped;  // the stand-in still answers dropped slots when it can
   int                   tx_gap_request     = -1;  // empty cycles after the next slot
   int                   tx_gap_left        = -1;
   longint               tx_gap_slot;  // cycle of the slot that started the last gap
   tx_response_t         tx_responses       [$];
+  tx_response_t         tx_strays          [$];  // answers of dropped slots
   bit                   tx_word_due        [longint];  // cycles in which the stand-in sends a word
   longint               tx_word_zero_cycles[$];  // slots of word 0 of the stand-in's frames
   tx_lane_slot_t        tx_lane_slots      [$];
@@ -81,6 +83,7 @@ class bdo_otl_env;
   longint               unexpected_sent;
   longint               missing_sent;
   longint               sof_shifts_sent;
+  longint               strays_sent;
   longint               event_pulses       [3];  // missing, unexpected, sof error
   longint               event_predicted    [3];  // the same from the model
 
@@ -173,6 +176,7 @@ class bdo_otl_env;
     rx_sb.reset();
     tx_model.reset();
     tx_responses.delete();
+    tx_strays.delete();
     tx_word_due.delete();
     tx_word_zero_cycles.delete();
     tx_lane_slots.delete();
@@ -292,11 +296,14 @@ class bdo_otl_env;
     end
     answer_word_zero = slot && tx_index == 0;
 
-    // Stand-in take point: the answers of dropped slots are not sent
+    // Stand-in take point: the answers of dropped slots are not sent, or sent
+    // only in cycles in which no other answer is due
     if (answer_take.take(cycle, slot, answer_word_zero)) begin
       foreach (answer_take.dropped[i]) tx_word_due.delete(answer_take.dropped[i].due);
-      while (tx_responses.size() > 0 && tx_responses[$].cycle >= cycle + answer_take.in_use)
+      while (tx_responses.size() > 0 && tx_responses[$].cycle >= cycle + answer_take.in_use) begin
+        if (tx_answer_dropped) tx_strays.push_front(tx_responses[$]);
         void'(tx_responses.pop_back());
+      end
     end
 
     // Transmitter take point: a dropped slot expects no word and gives no lane_tx word
@@ -349,8 +356,15 @@ class bdo_otl_env;
       tx_lane_slots.push_back(entry);
     end
 
+    while (tx_strays.size() > 0 && tx_strays[0].cycle < cycle) void'(tx_strays.pop_front());
     if (tx_responses.size() > 0 && tx_responses[0].cycle == cycle) begin
       tx_response_t response = tx_responses.pop_front();
+      word.valid = 1'b1;
+      word.data  = response.data;
+      word.sof   = response.sof;
+    end else if (tx_strays.size() > 0 && tx_strays[0].cycle == cycle) begin
+      tx_response_t response = tx_strays.pop_front();
+      strays_sent++;
       word.valid = 1'b1;
       word.data  = response.data;
       word.sof   = response.sof;

@@ -1,12 +1,17 @@
 // TX_LATENCY written in traffic and taken at the word-0 slot. Every value is
 // at least 8, because random slot gaps leave at most three empty cycles, so
 // only a word-0 slot or a forced gap can take. In tx_latency_down the slots
-// run in every cycle before word 0, so exactly old minus new slots drop.
+// run in every cycle before word 0, so exactly old minus new slots drop. In
+// tx_latency_down_stray the stand-in still answers a dropped slot whenever no
+// other answer is due, a gap after the take slot leaves room for those
+// answers, and each of them is unexpected.
 class tx_latency_take extends tx_latency_base;
-  int lossy_takes;
+  int     lossy_takes;
+  longint unexpected_words;
 
   function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     super.new(name, vif, cfg);
+    env.tx_answer_dropped = name == "tx_latency_down_stray";
   endfunction
 
   virtual task body();
@@ -17,7 +22,7 @@ class tx_latency_take extends tx_latency_base;
         word_zero_step(15);
         word_zero_step(24);
       end
-      "tx_latency_down", "tx_latency_down_gaps": begin
+      "tx_latency_down", "tx_latency_down_gaps", "tx_latency_down_stray": begin
         word_zero_step(15);
         word_zero_step(9);
         word_zero_step(8);
@@ -35,9 +40,15 @@ class tx_latency_take extends tx_latency_base;
     expect_that(takes() == expected_takes, $sformatf(
                 "%0d latency takes, expected %0d", takes(), expected_takes));
     check_tx_against_model();
-    if (name != "tx_latency_down_gaps")
-      expect_that(lossy_takes == (name == "tx_latency_down" ? 4 : 0), $sformatf(
-                  "%0d takes dropped slots", lossy_takes));
+    if (name == "tx_latency_down" || name == "tx_latency_down_stray")
+      expect_that(lossy_takes == 4, $sformatf("%0d takes dropped slots, expected 4", lossy_takes));
+    else if (name != "tx_latency_down_gaps")
+      expect_that(lossy_takes == 0, $sformatf("%0d takes dropped slots", lossy_takes));
+    if (name == "tx_latency_down_stray") begin
+      $display("%0d answers of dropped slots sent, %0d of them unexpected", env.strays_sent,
+               unexpected_words);
+      expect_that(unexpected_words > 0, "an answer of a dropped slot in a cycle with no slot due");
+    end
     $display("%0d takes, %0d of them dropped slots, %0d slots dropped in all", takes(),
              lossy_takes, env.tx_slots_dropped);
     min_tx_words = 4 * FRAME_WORDS;
@@ -60,22 +71,29 @@ class tx_latency_take extends tx_latency_base;
     int       short_frame;  // words of the frame that the take ends
     tx_take_t taken;
     clear_tx_sticky();
-    if (name == "tx_latency_down" && latency < from) env.tx_solid_words = from - latency;
+    if ((name == "tx_latency_down" || name == "tx_latency_down_stray") && latency < from)
+      env.tx_solid_words = from - latency;
     wait_word($urandom_range(300, 20));
     env.write_tx_latency(latency);
+
+    // A gap after the take slot leaves the cycles of the later dropped answers free
+    if (env.tx_answer_dropped && from - latency > 1) begin
+      while (env.tx_index != 0) env.wait_cycles(1);
+      env.tx_gap_request = from - latency - 1;
+    end
     wait_take(2 * FRAME_PERIOD_DEFAULT);
-    env.tx_solid_words = 0;
     taken = last_take();
     expected_takes++;
     expect_word_zero_take();
     if (latency > from) expect_that(taken.drops == 0, "no slot dropped by a higher latency");
-    else if (name == "tx_latency_down")
+    else if (env.tx_solid_words > 0)
       expect_that(taken.drops == from - latency, $sformatf(
                   "%0d slots dropped, the %0d slots before word 0 expected", taken.drops,
                   from - latency));
     else
       expect_that(taken.drops <= from - latency, $sformatf(
                   "%0d slots dropped, at most %0d expected", taken.drops, from - latency));
+    env.tx_solid_words = 0;
     run_frames(1);
 
     // The frame before the take is short by the dropped words. A cut block row
@@ -87,6 +105,7 @@ class tx_latency_take extends tx_latency_base;
     expect_that(env.tx_model.cut_row_slots - cut_slots ==
                 ((taken.drops > 0 && short_frame % ROW_OTU_WORDS != 0) ? ROW_OTU_WORDS : 0),
                 "all-zero lane words exactly for the block row after a cut one");
+    unexpected_words += env.event_predicted[1];
     check_tx_against_model();
     if (taken.drops > 0) lossy_takes++;
     $display("TX_LATENCY %0d to %0d at the word-0 slot of cycle %0d: %0d slots dropped, %0s",
