@@ -47,7 +47,7 @@ function automatic bdo_otl_test_base create_test(input string name,
     "tx_latency_sweep": `BDO_OTL_TEST(tx_latency_sweep)
     "tx_latency_traffic": `BDO_OTL_TEST(tx_latency_traffic)
     "tx_latency_up", "tx_latency_down", "tx_latency_down_gaps", "tx_latency_down_stray",
-        "tx_latency_down_stopped":
+        "tx_latency_down_stopped", "tx_latency_after_sof":
     `BDO_OTL_TEST(tx_latency_take)
     "tx_missing_word", "tx_unexpected_word", "tx_sof_early", "tx_sof_late", "tx_sof_row_early",
     "tx_sof_row_late":

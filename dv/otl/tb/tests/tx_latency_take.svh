@@ -4,7 +4,9 @@
 // run in every cycle before word 0, so exactly old minus new slots drop. In
 // tx_latency_down_stray the stand-in still answers a dropped slot whenever no
 // other answer is due, a gap after the take slot leaves room for those
-// answers, and each of them is unexpected.
+// answers, and each of them is unexpected. In tx_latency_after_sof a sof
+// early or late by a few words comes first, and the next take must be at the
+// word 0 counted from it.
 class tx_latency_take extends tx_latency_base;
   int     lossy_takes;
   longint unexpected_words;
@@ -15,7 +17,8 @@ class tx_latency_take extends tx_latency_base;
   endfunction
 
   virtual task body();
-    begin_at(name == "tx_latency_up" || name == "tx_latency_down_stopped" ? 8 : 24);
+    begin_at(name == "tx_latency_down" || name == "tx_latency_down_gaps" ||
+             name == "tx_latency_down_stray" ? 24 : 8);
     case (name)
       "tx_latency_up": begin
         word_zero_step(9);
@@ -28,6 +31,12 @@ class tx_latency_take extends tx_latency_base;
         word_zero_step(8);
         word_zero_step(16);
         word_zero_step(8);
+      end
+      "tx_latency_after_sof": begin
+        misplaced_sof(5);
+        word_zero_step(15);
+        misplaced_sof(-3);
+        word_zero_step(9);
       end
       default: begin
         word_zero_step(17);
@@ -42,7 +51,7 @@ class tx_latency_take extends tx_latency_base;
     check_tx_against_model();
     if (name == "tx_latency_down" || name == "tx_latency_down_stray")
       expect_that(lossy_takes == 4, $sformatf("%0d takes dropped slots, expected 4", lossy_takes));
-    else if (name != "tx_latency_down_gaps")
+    else if (name == "tx_latency_up" || name == "tx_latency_down_stopped")
       expect_that(lossy_takes == 0, $sformatf("%0d takes dropped slots", lossy_takes));
     if (name == "tx_latency_down_stray") begin
       $display("%0d answers of dropped slots sent, %0d of them unexpected", env.strays_sent,
@@ -112,6 +121,18 @@ class tx_latency_take extends tx_latency_base;
              from, latency, taken.cycle, taken.drops,
              taken.drops == 0 ? "no misplaced sof" : short_frame % ROW_OTU_WORDS != 0 ?
              "misplaced sof in a block row" : "misplaced sof on a block row boundary");
+  endtask
+
+  // The stand-in skips (positive) or repeats words before its next sof, which
+  // restarts the transmitter's word count
+  task misplaced_sof(input int shift);
+    clear_tx_sticky();
+    env.tx_sof_shift = shift;
+    while (env.tx_sof_shift != 0) env.wait_cycles(1);
+    run_frames(2);
+    expect_that(env.tx_model.sof_errors == 1, "one misplaced sof in the model");
+    check_tx_against_model();
+    $display("cycle %0d: sof moved by %0d words", env.cycle, shift);
   endtask
 
   // Written while the slots are stopped for longer than the old latency
