@@ -62,7 +62,7 @@ Both writes start in the same cycle on the two APB buses, early in a frame, so t
 | OTL aligned | after the last IR | up to two frame periods: the next frame's first chunk names the start row, within the skew spread |
 | LOF, LOR of each position | the 12th period tick after OOF and OOR, cleared at the 12th after IF and IR | as LOL of the lane cut |
 | OTL LOL | from the first OOF (OOLLM) to the 12th tick after OOL, cleared at the later of the 12th aligned tick and the last OOLLM clear | as LOL of the lane cut |
-| framer | OOF with dLOF and dLOM declared by five frame periods after its last `line_rx` word before the realignment. In frame within three frame periods of the alignment, then as after the lane cut | as after the lane cut |
+| framer | OOF by five frame periods after its last `line_rx` word before the realignment, with dLOF and dLOM declared when the block aligns again. In frame within three frame periods of the alignment, then as after the lane cut | 64 cycles late for the OOF, then as after the lane cut |
 
 A clean run then follows. `system_latency_lossless` starts at `CLIENT_LATENCY` = 10, lowers it to 4 with the slots stopped, raises it to 13 in traffic and lowers it to 7 with the slots stopped, each inside a clean run, and every change must leave both event bits clear.
 
@@ -85,7 +85,7 @@ A clean run then follows. `system_latency_lossless` starts at `CLIENT_LATENCY` =
 | system_latency_change | skew and permutation, `CLIENT_LATENCY` 4 to 10 in a clean run, 10 to 4 in traffic with the far end's recovery and a clean interval, then 13 and 7 the same way |
 | system_latency_lossless | skew and permutation, 10 to 4 with the slots stopped, 4 to 13 in traffic and 13 to 7 with the slots stopped, each in a clean run |
 
-Each test runs in 5 to 20 seconds. The watchdog stops a test after 400,000 cycles, 500,000 for the latency tests or 600,000 for the lane cut. A lowering costs about 65,000 cycles before the far end is aligned again, seven lane frames, and about 75,000 until the chain is clean.
+Each test runs in 5 to 20 seconds, except `system_latency_change`, which needs about 210,000 cycles (18 seconds on an idle machine). A lowering costs about 65,000 cycles before the far end is aligned again, seven lane frames, and about 75,000 until the chain is clean. The watchdog stops a test after 400,000 cycles, 500,000 for the latency tests or 600,000 for the lane cut.
 
 ## Limits
 
