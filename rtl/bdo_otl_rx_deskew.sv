@@ -576,13 +576,10 @@ module bdo_otl_rx_deskew
   lead_t [OTL_LANES-1:0] lane_lead;
   lead_t                 least_lead;
   lead_t [OTL_LANES-1:0] skew_chunks;
-  logic  [OTL_LANES-1:0] skew_high;
-  logic                  high_skew;
 
   for (genvar l = 0; l < OTL_LANES; l++) begin : g_skew
     assign lane_lead[l] = lead[l/PORTS][l%PORTS];
     assign skew[l]      = skew_t'(skew_chunks[l]) << SKEW_SHIFT;
-    assign skew_high[l] = skew[l] > high_skew_words;
   end
 
   // Lead over the least advanced lane
@@ -591,12 +588,49 @@ module bdo_otl_rx_deskew
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skew_chunks <= '0;
-      high_skew   <= 1'b0;
     end else begin
       for (int l = 0; l < OTL_LANES; l++) begin
         skew_chunks[l] <= aligned_next ? lane_lead[l] - least_lead : '0;
       end
-      high_skew <= aligned_next && |skew_high;
+    end
+  end
+
+  // HIGH SKEW
+  // The lane compares are registered, so a period tick decides on the skews
+  // of the cycle before it. Clearing needs every lane one chunk below the
+  // threshold, which keeps a skew that moves by one chunk from toggling.
+  skew_t                 clear_words;  // every lane at or below this clears
+  logic  [OTL_LANES-1:0] lane_above;
+  logic  [OTL_LANES-1:0] lane_within;
+  logic                  any_above;
+  logic                  all_within;
+  logic                  high_skew;
+
+  assign clear_words = (high_skew_words < skew_t'(CHUNK_WORDS)) ? '0
+      : high_skew_words - skew_t'(CHUNK_WORDS);
+
+  for (genvar l = 0; l < OTL_LANES; l++) begin : g_high_skew
+    assign lane_above[l]  = skew[l] > high_skew_words;
+    assign lane_within[l] = skew[l] <= clear_words;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_above  <= 1'b0;
+      all_within <= 1'b1;
+      high_skew  <= 1'b0;
+    end else begin
+      any_above  <= |lane_above;
+      all_within <= &lane_within;
+      if (!aligned_next) begin
+        high_skew <= 1'b0;
+      end else if (period_tick && aligned) begin
+        if (any_above) begin
+          high_skew <= 1'b1;
+        end else if (all_within) begin
+          high_skew <= 1'b0;
+        end
+      end
     end
   end
 
@@ -714,6 +748,41 @@ module bdo_otl_rx_deskew
 
   a_no_unknown :
   assert property (!$isunknown({chunk_taken, otu_rx.valid, otu_rx.sof, block_status, skew}));
+
+  // High skew, against the skews of the cycle before the tick
+  logic skew_above;
+  logic skew_within;
+  logic skew_between;
+
+  always_comb begin
+    skew_above  = 1'b0;
+    skew_within = 1'b1;
+    for (int l = 0; l < OTL_LANES; l++) begin
+      skew_above = skew_above || skew[l] > high_skew_words;
+      if (high_skew_words >= skew_t'(CHUNK_WORDS)) begin
+        skew_within = skew_within && skew[l] + skew_t'(CHUNK_WORDS) <= high_skew_words;
+      end else begin
+        skew_within = skew_within && skew[l] == '0;
+      end
+    end
+  end
+
+  assign skew_between = !skew_above && !skew_within;
+
+  a_high_skew_aligned :
+  assert property (high_skew |-> aligned);
+
+  a_high_skew_after_tick :
+  assert property (!period_tick ##1 aligned |-> $stable(high_skew));
+
+  a_high_skew_declared :
+  assert property (skew_above ##1 period_tick && aligned ##1 aligned |-> high_skew);
+
+  a_high_skew_cleared :
+  assert property (skew_within ##1 period_tick |=> !high_skew);
+
+  a_high_skew_held :
+  assert property (skew_between ##1 period_tick && aligned ##1 aligned |-> $stable(high_skew));
 `endif
 
 endmodule

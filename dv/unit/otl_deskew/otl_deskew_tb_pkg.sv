@@ -93,6 +93,7 @@ package otl_deskew_tb_pkg;
     int   hold_percent;
     int   stop_cycles;
     int   hold_cycles;  // words held back are owed and then sent back to back
+    int   skip_words;  // words the lane drops, so it falls behind for good
 
     function new(gap_e mode, real rate);
       this.mode         = mode;
@@ -101,9 +102,19 @@ package otl_deskew_tb_pkg;
       this.hold_percent = 60;
       this.stop_cycles  = 0;
       this.hold_cycles  = 0;
+      this.skip_words   = 0;
     endfunction
 
     function automatic bit next(input bit shared_slot);
+      bit send = slot(shared_slot);
+      if (send && skip_words > 0) begin
+        skip_words--;
+        return 1'b0;
+      end
+      return send;
+    endfunction
+
+    function automatic bit slot(input bit shared_slot);
       if (stop_cycles > 0) begin
         stop_cycles--;
         return 1'b0;

@@ -93,6 +93,13 @@ module tb_otl_deskew;
   int lol_rise_cycle;
   int lol_fall_cycle;
   int ticks;  // period ticks since reset
+  bit aligned_before;
+  bit high_skew_model;  // R2 from the skews the deskew reports
+  bit above_before[2];  // a skew above the threshold, one and two cycles back
+  bit clear_before[2];  // every skew within one chunk below it
+  bit high_skew_seen;
+  int high_skew_rises;
+  int high_skew_falls;
 
   function automatic void fail(string reason);
     $display("FAIL %s at cycle %0d: %s", test_name, cycle, reason);
@@ -130,6 +137,44 @@ module tb_otl_deskew;
   endfunction
 
   // MONITOR
+  // High skew changes only in the cycle after a tick, from the skews of the
+  // cycle before the tick. period_tick still holds the previous cycle's tick.
+  function automatic int clear_words(input int threshold);
+    return (threshold < CHUNK_WORDS) ? 0 : threshold - CHUNK_WORDS;
+  endfunction
+
+  function automatic void check_high_skew();
+    bit any_above = 1'b0;
+    bit all_clear = 1'b1;
+    for (int l = 0; l < OTL_LANES; l++) begin
+      if (int'(skew[l]) > int'(high_skew_words)) any_above = 1'b1;
+      if (int'(skew[l]) > clear_words(int'(high_skew_words))) all_clear = 1'b0;
+    end
+    if (!block_status.aligned) begin
+      high_skew_model = 1'b0;
+    end else if (period_tick && aligned_before) begin
+      if (above_before[1]) high_skew_model = 1'b1;
+      else if (clear_before[1]) high_skew_model = 1'b0;
+    end
+    if (block_status.high_skew != high_skew_model) begin
+      fail($sformatf(
+           "high skew %0b, expected %0b (threshold %0d, tick in the cycle before %0b)",
+           block_status.high_skew,
+           high_skew_model,
+           high_skew_words,
+           period_tick
+           ));
+    end
+    if (block_status.high_skew && !high_skew_seen) high_skew_rises++;
+    if (!block_status.high_skew && high_skew_seen) high_skew_falls++;
+    high_skew_seen  = block_status.high_skew;
+    aligned_before  = block_status.aligned;
+    above_before[1] = above_before[0];
+    clear_before[1] = clear_before[0];
+    above_before[0] = any_above;
+    clear_before[0] = all_clear;
+  endfunction
+
   // Each output word must be the next word of the far-end stream, starting
   // with a word 0 after every alignment.
   function automatic int lane_frame(input int lane);
@@ -185,6 +230,7 @@ module tb_otl_deskew;
     if (!block_status.aligned && (skew != '0 || block_status.high_skew)) begin
       fail("skew reported while not aligned");
     end
+    check_high_skew();
 
     if (!otu_rx.valid) return;
 
@@ -314,6 +360,13 @@ module tb_otl_deskew;
 
   task automatic run_frames(input int frames);
     run_cycles(frames * PERIOD_CYCLES);
+  endtask
+
+  // Until high skew shows the decision of the next tick
+  task automatic run_past_tick();
+    int target = ticks + 1;
+    while (ticks < target) @(posedge clk);
+    run_cycles(1);
   endtask
 
   function automatic void expect_count(input string what, input int seen, input int want);
@@ -498,10 +551,96 @@ module tb_otl_deskew;
     end
     if (high_cycles < 3 * PERIOD_CYCLES) fail("high skew missing above the threshold");
     high_skew_words = skew_t'(48);
-    run_cycles(3);
+    run_past_tick();
     for (int c = 0; c < 2 * PERIOD_CYCLES; c++) begin
       @(negedge clk);
       if (block_status.high_skew) fail("high skew below the threshold");
+    end
+  endtask
+
+  // The five lanes of one physical lane lead the others by the threshold, then
+  // by one chunk more, one chunk less, two chunks less and the threshold
+  // again. The physical lanes drop words to move the lead. With shared gaps
+  // the measured skews stay within one chunk of the lead, so high skew is
+  // never cleared one chunk above the threshold, never declared one chunk
+  // below it, and cleared two chunks below it. With jitter only the rule
+  // itself is checked.
+  task automatic test_high_skew_edges(input gap_e mode);
+    int threshold = 40;
+    int phy = $urandom_range(PHY_LANES - 1, 0);
+    setup(mode, NOMINAL_RATE, 12, 1'b1);
+    for (int q = 0; q < PHY_POSITIONS; q++) set_skew(perm[PHY_POSITIONS*phy+q], threshold);
+    high_skew_words = skew_t'(threshold);
+    lanes_on = 1'b1;
+    run_frames(4);
+    expect_count("alignments", alignments, 1);
+
+    hold_lead(phy, threshold, 12);
+    for (int p = 0; p < PHY_LANES; p++) if (p != phy) gaps[p].skip_words = CHUNK_WORDS;
+    hold_lead(phy, threshold + CHUNK_WORDS, 12);
+    gaps[phy].skip_words = 2 * CHUNK_WORDS;
+    hold_lead(phy, threshold - CHUNK_WORDS, 12);
+    gaps[phy].skip_words = CHUNK_WORDS;
+    hold_lead(phy, threshold - 2 * CHUNK_WORDS, 6);
+    if (gap_mode == GAP_SHARED && block_status.high_skew) begin
+      fail("high skew not cleared two chunks below the threshold");
+    end
+    for (int p = 0; p < PHY_LANES; p++) if (p != phy) gaps[p].skip_words = 2 * CHUNK_WORDS;
+    hold_lead(phy, threshold, 12);
+
+    expect_count("alignments", alignments, 1);
+    expect_count("losses", losses, 0);
+    expect_words(55 * FRAME_WORDS);
+    if (gap_mode == GAP_SHARED && (high_skew_rises == 0 || high_skew_falls == 0)) begin
+      fail($sformatf(
+           "%0d declarations and %0d clearings, expected both", high_skew_rises, high_skew_falls));
+    end
+  endtask
+
+  // One period to settle after the step, then the skews of the leading lanes
+  // stay near the lead and the others near zero. The crossings are the
+  // changes a compare in every cycle would make.
+  task automatic hold_lead(input int phy, input int lead, input int periods);
+    int tolerance = (gap_mode == GAP_SHARED) ? CHUNK_WORDS : 5 * CHUNK_WORDS;
+    int rises;
+    int falls;
+    int first_tick;
+    int crossings = 0;
+    bit above_seen = 1'b0;
+    run_frames(1);
+    rises      = high_skew_rises;
+    falls      = high_skew_falls;
+    first_tick = ticks;
+    for (int c = 0; c < periods * PERIOD_CYCLES; c++) begin
+      bit above = 1'b0;
+      @(negedge clk);
+      for (int position = 0; position < OTL_LANES; position++) begin
+        int lane = perm[position];
+        int want = (position / PHY_POSITIONS == phy) ? lead : 0;
+        if (int'(skew[lane]) > want + tolerance || int'(skew[lane]) + tolerance < want) begin
+          fail($sformatf("lane %0d skew %0d, %0d expected", lane, skew[lane], want));
+        end
+        if (skew[lane] > high_skew_words) above = 1'b1;
+      end
+      if (c > 0 && above != above_seen) crossings++;
+      above_seen = above;
+    end
+    $display(
+        "lead %0d over %0d ticks: %0d crossings, %0d declarations, %0d clearings, high skew %0b",
+        lead, ticks - first_tick, crossings, high_skew_rises - rises, high_skew_falls - falls,
+        block_status.high_skew);
+    if (high_skew_rises - rises + high_skew_falls - falls > ticks - first_tick) begin
+      fail("high skew changed more often than the ticks");
+    end
+    if (gap_mode != GAP_SHARED) return;
+    if (lead == int'(high_skew_words) && crossings == 0) begin
+      fail("the skew never crossed the threshold");
+    end
+    if (lead > int'(high_skew_words) && high_skew_falls > falls) begin
+      fail("high skew cleared above the threshold");
+    end
+    if (lead < int'(high_skew_words) && high_skew_rises > rises) begin
+      fail("high skew declared below the threshold");
     end
   endtask
 
@@ -577,6 +716,14 @@ module tb_otl_deskew;
     lol_seen        = 1'b0;
     lol_rises       = 0;
     lol_falls       = 0;
+    ticks           = 0;
+    aligned_before  = 1'b0;
+    high_skew_model = 1'b0;
+    above_before    = '{2{1'b0}};
+    clear_before    = '{2{1'b1}};
+    high_skew_seen  = 1'b0;
+    high_skew_rises = 0;
+    high_skew_falls = 0;
     words_checked   = 0;
     frames_started  = 0;
     losses          = 0;
@@ -606,6 +753,8 @@ module tb_otl_deskew;
       "lol_timer": test_lol_timer();
       "lol_oollm": test_oollm();
       "skew_measure": test_skew_measure();
+      "high_skew_edges": test_high_skew_edges(GAP_SHARED);
+      "high_skew_edges_jitter": test_high_skew_edges(GAP_JITTER);
       "lagging_lane": test_lagging_lane(40);
       "lagging_lane_far": test_lagging_lane(64);
       "lane_hold": test_lane_hold(30, 12);
@@ -631,6 +780,7 @@ module tb_otl_deskew;
       if (rst_n) check_outputs();
       drive_lanes();
       period_tick = (cycle % PERIOD_CYCLES) == PERIOD_CYCLES - 1;
+      if (period_tick) ticks++;
     end
   end
 
