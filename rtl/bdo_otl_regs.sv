@@ -148,6 +148,13 @@ module bdo_otl_regs
   data_t                 llm_ctrl;
   data_t                 tx_ctrl;
 
+  // A write that would leave a zero frame period is refused
+  data_t                 frame_ctrl_written;
+  logic                  zero_period;
+
+  assign frame_ctrl_written = masked_write(frame_ctrl, req_wdata, write_mask, FRAME_CTRL_BITS);
+  assign zero_period        = frame_ctrl_written[9:0] == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_ctrl <= FRAME_CTRL_RESET;
@@ -157,7 +164,7 @@ module bdo_otl_regs
       tx_ctrl    <= TX_CTRL_RESET;
     end else begin
       if (wr_frame_ctrl) begin
-        frame_ctrl <= masked_write(frame_ctrl, req_wdata, write_mask, FRAME_CTRL_BITS);
+        frame_ctrl <= frame_ctrl_written;
       end
       if (wr_lane_ctrl) begin
         lane_ctrl <= masked_write(lane_ctrl, req_wdata, write_mask, LANE_CTRL_BITS);
@@ -484,10 +491,12 @@ module bdo_otl_regs
     logic mapped;
     logic writable;
     logic read_only;
+    logic refused;
 
     mapped          = 1'b1;
     writable        = 1'b0;
     read_only       = 1'b1;
+    refused         = 1'b0;
     dec_counter     = 1'b0;
     dec_rdata       = '0;
 
@@ -526,6 +535,7 @@ module bdo_otl_regs
         ADDR_BUILD:        dec_rdata = BUILD_VALUE;
         ADDR_FRAME_CTRL: begin
           read_only     = 1'b0;
+          refused       = zero_period;
           dec_rdata     = frame_ctrl;
           wr_frame_ctrl = 1'b1;
         end
@@ -570,7 +580,7 @@ module bdo_otl_regs
       endcase
     end
 
-    dec_error       = !mapped || (req_write && read_only);
+    dec_error       = !mapped || (req_write && (read_only || refused));
     writable        = decoding && req_write && !dec_error;
 
     wr_frame_ctrl   = wr_frame_ctrl && writable;
@@ -737,6 +747,27 @@ module bdo_otl_regs
   a_count_issue_free :
   assert property (count_issue |-> !reset_walk)
   else $error("counter read during the walk after reset");
+
+  a_period_nonzero :
+  assert property (ctrl.frame_period != '0)
+  else $error("frame period of zero");
+
+  a_frame_write_nonzero :
+  assert property (wr_frame_ctrl |-> !zero_period)
+  else $error("FRAME_CTRL write of a zero period taken");
+
+  logic zero_period_write;
+
+  assign zero_period_write = decoding && req_write && zero_period
+      && req_addr[15:2] == ADDR_FRAME_CTRL[15:2];
+
+  a_zero_period_refused :
+  assert property (zero_period_write |=> $stable(frame_ctrl) && apb_rsp.pslverr)
+  else $error("FRAME_CTRL write of a zero period without PSLVERR");
+
+  a_zero_period_no_data :
+  assert property (zero_period_write |=> apb_rsp.pready && apb_rsp.prdata == '0)
+  else $error("refused FRAME_CTRL write without PREADY or with data");
 `endif
 
 endmodule
