@@ -596,14 +596,20 @@ module bdo_otl_rx_deskew
   end
 
   // HIGH SKEW
-  // The lane compares are registered, so a period tick decides on the skews
-  // of the cycle before it. Clearing needs every lane one chunk below the
-  // threshold, which keeps a skew that moves by one chunk from toggling.
+  // The measured skew swings by one chunk with the write rotation, so a tick
+  // decides on every aligned cycle since the previous tick. The lane compares
+  // are registered and then collected, so the tick in cycle T sees the skews
+  // of cycles T-1 back to the cycle of the previous tick, and high skew changes
+  // in cycle T+1.
   skew_t                 clear_words;  // every lane at or below this clears
   logic  [OTL_LANES-1:0] lane_above;
   logic  [OTL_LANES-1:0] lane_within;
   logic                  any_above;
   logic                  all_within;
+  logic                  period_above;  // some lane above since the last tick
+  logic                  period_within;  // every lane within since the last tick
+  logic                  tick_above;
+  logic                  tick_within;
   logic                  high_skew;
 
   assign clear_words = (high_skew_words < skew_t'(CHUNK_WORDS)) ? '0
@@ -614,20 +620,35 @@ module bdo_otl_rx_deskew
     assign lane_within[l] = skew[l] <= clear_words;
   end
 
+  assign tick_above  = period_above || any_above;
+  assign tick_within = period_within && all_within;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      any_above  <= 1'b0;
-      all_within <= 1'b1;
-      high_skew  <= 1'b0;
+      any_above     <= 1'b0;
+      all_within    <= 1'b1;
+      period_above  <= 1'b0;
+      period_within <= 1'b1;
+      high_skew     <= 1'b0;
     end else begin
       any_above  <= |lane_above;
       all_within <= &lane_within;
+
+      // Restarted at each tick and while not aligned
+      if (period_tick || !aligned) begin
+        period_above  <= 1'b0;
+        period_within <= 1'b1;
+      end else begin
+        period_above  <= tick_above;
+        period_within <= tick_within;
+      end
+
       if (!aligned_next) begin
         high_skew <= 1'b0;
       end else if (period_tick && aligned) begin
-        if (any_above) begin
+        if (tick_above) begin
           high_skew <= 1'b1;
-        end else if (all_within) begin
+        end else if (tick_within) begin
           high_skew <= 1'b0;
         end
       end
@@ -749,10 +770,13 @@ module bdo_otl_rx_deskew
   a_no_unknown :
   assert property (!$isunknown({chunk_taken, otu_rx.valid, otu_rx.sof, block_status, skew}));
 
-  // High skew, against the skews of the cycle before the tick
+  // High skew, against the skews of every aligned cycle from the previous tick
+  // to the cycle before the tick
   logic skew_above;
   logic skew_within;
-  logic skew_between;
+  logic window_above;
+  logic window_within;
+  logic window_between;
 
   always_comb begin
     skew_above  = 1'b0;
@@ -767,7 +791,23 @@ module bdo_otl_rx_deskew
     end
   end
 
-  assign skew_between = !skew_above && !skew_within;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_above  <= 1'b0;
+      window_within <= 1'b1;
+    end else if (period_tick || !aligned) begin
+      window_above  <= skew_above;
+      window_within <= skew_within;
+    end else begin
+      window_above  <= window_above || skew_above;
+      window_within <= window_within && skew_within;
+    end
+  end
+
+  assign window_between = !window_above && !window_within;
+
+  a_skew_only_aligned :
+  assert property (!aligned |-> skew == '0);
 
   a_high_skew_aligned :
   assert property (high_skew |-> aligned);
@@ -776,13 +816,13 @@ module bdo_otl_rx_deskew
   assert property (!period_tick ##1 aligned |-> $stable(high_skew));
 
   a_high_skew_declared :
-  assert property (skew_above ##1 period_tick && aligned ##1 aligned |-> high_skew);
+  assert property (period_tick && aligned && window_above ##1 aligned |-> high_skew);
 
   a_high_skew_cleared :
-  assert property (skew_within ##1 period_tick |=> !high_skew);
+  assert property (period_tick && window_within |=> !high_skew);
 
   a_high_skew_held :
-  assert property (skew_between ##1 period_tick && aligned ##1 aligned |-> $stable(high_skew));
+  assert property (period_tick && aligned && window_between ##1 aligned |-> $stable(high_skew));
 `endif
 
 endmodule

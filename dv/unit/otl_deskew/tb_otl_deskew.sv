@@ -71,6 +71,7 @@ module tb_otl_deskew;
   int next_index[OTL_LANES];  // next lane word of each logical lane
   int presented[OTL_LANES][HISTORY];  // cycle each lane word went in
   bit lanes_on;
+  bit leading[OTL_LANES];  // logical lanes a hold expects at the lead, the others near zero
 
   // Monitor
   bit locked;
@@ -95,8 +96,10 @@ module tb_otl_deskew;
   int ticks;  // period ticks since reset
   bit aligned_before;
   bit high_skew_model;  // R2 from the skews the deskew reports
-  bit above_before[2];  // a skew above the threshold, one and two cycles back
-  bit clear_before[2];  // every skew within one chunk below it
+  bit above_last;  // a skew above the threshold in the cycle before
+  bit clear_last;  // every skew at or below the clear level in the cycle before
+  bit above_window;  // a skew above the threshold since the window start
+  bit clear_window;  // every skew at or below the clear level since then
   bit high_skew_seen;
   int high_skew_rises;
   int high_skew_falls;
@@ -137,8 +140,10 @@ module tb_otl_deskew;
   endfunction
 
   // MONITOR
-  // High skew changes only in the cycle after a tick, from the skews of the
-  // cycle before the tick. period_tick still holds the previous cycle's tick.
+  // The tick in cycle T decides on the skews of the aligned cycles from the
+  // previous tick through T-1, and high skew shows the decision in cycle T+1.
+  // Here period_tick still holds the previous cycle's tick, so the skews of
+  // the last cycle are kept apart until the next check.
   function automatic int clear_words(input int threshold);
     return (threshold < CHUNK_WORDS) ? 0 : threshold - CHUNK_WORDS;
   endfunction
@@ -153,8 +158,8 @@ module tb_otl_deskew;
     if (!block_status.aligned) begin
       high_skew_model = 1'b0;
     end else if (period_tick && aligned_before) begin
-      if (above_before[1]) high_skew_model = 1'b1;
-      else if (clear_before[1]) high_skew_model = 1'b0;
+      if (above_window) high_skew_model = 1'b1;
+      else if (clear_window) high_skew_model = 1'b0;
     end
     if (block_status.high_skew != high_skew_model) begin
       fail($sformatf(
@@ -165,14 +170,27 @@ module tb_otl_deskew;
            period_tick
            ));
     end
+    if (block_status.aligned && block_status.high_skew != high_skew_seen && !period_tick) begin
+      fail("high skew changed while aligned other than in the cycle after a tick");
+    end
     if (block_status.high_skew && !high_skew_seen) high_skew_rises++;
     if (!block_status.high_skew && high_skew_seen) high_skew_falls++;
-    high_skew_seen  = block_status.high_skew;
-    aligned_before  = block_status.aligned;
-    above_before[1] = above_before[0];
-    clear_before[1] = clear_before[0];
-    above_before[0] = any_above;
-    clear_before[0] = all_clear;
+    high_skew_seen = block_status.high_skew;
+    aligned_before = block_status.aligned;
+
+    // A new window starts at each tick and while not aligned
+    if (!block_status.aligned) begin
+      above_window = 1'b0;
+      clear_window = 1'b1;
+    end else if (period_tick) begin
+      above_window = above_last;
+      clear_window = clear_last;
+    end else begin
+      above_window = above_window || above_last;
+      clear_window = clear_window && clear_last;
+    end
+    above_last = any_above;
+    clear_last = all_clear;
   endfunction
 
   // Each output word must be the next word of the far-end stream, starting
@@ -336,6 +354,7 @@ module tb_otl_deskew;
     end
     for (int l = 0; l < OTL_LANES; l++) begin
       next_index[l] = first_frame * LANE_FRAME_SHARE + 200;
+      leading[l]    = 1'b0;
     end
     set_map();
   endtask
@@ -550,7 +569,9 @@ module tb_otl_deskew;
       if (block_status.high_skew) high_cycles++;
     end
     if (high_cycles < 3 * PERIOD_CYCLES) fail("high skew missing above the threshold");
+    // The first tick still collects cycles above the old threshold
     high_skew_words = skew_t'(48);
+    run_past_tick();
     run_past_tick();
     for (int c = 0; c < 2 * PERIOD_CYCLES; c++) begin
       @(negedge clk);
@@ -561,67 +582,177 @@ module tb_otl_deskew;
   // The five lanes of one physical lane lead the others by the threshold, then
   // by one chunk more, one chunk less, two chunks less and the threshold
   // again. The physical lanes drop words to move the lead. With shared gaps
-  // the measured skews stay within one chunk of the lead, so high skew is
-  // never cleared one chunk above the threshold, never declared one chunk
-  // below it, and cleared two chunks below it. With jitter only the rule
-  // itself is checked.
+  // the measured skews stay within one chunk of the lead, so every period has
+  // a skew above the threshold at a lead of the threshold and one chunk more,
+  // none at one chunk less, and only skews at or below the clear level at two
+  // chunks less. High skew is then declared once at the threshold, held
+  // through one chunk more and less, and cleared once two chunks below. With
+  // jitter only the rule itself is checked.
   task automatic test_high_skew_edges(input gap_e mode);
     int threshold = 40;
     int phy = $urandom_range(PHY_LANES - 1, 0);
     setup(mode, NOMINAL_RATE, 12, 1'b1);
-    for (int q = 0; q < PHY_POSITIONS; q++) set_skew(perm[PHY_POSITIONS*phy+q], threshold);
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      set_skew(perm[PHY_POSITIONS*phy+q], threshold);
+      leading[perm[PHY_POSITIONS*phy+q]] = 1'b1;
+    end
     high_skew_words = skew_t'(threshold);
     lanes_on = 1'b1;
     run_frames(4);
     expect_count("alignments", alignments, 1);
+    if (gap_mode == GAP_SHARED) expect_count("declarations after alignment", high_skew_rises, 1);
 
-    hold_lead(phy, threshold, 12);
+    hold_lead(threshold, 12, 0, 0);
     for (int p = 0; p < PHY_LANES; p++) if (p != phy) gaps[p].skip_words = CHUNK_WORDS;
-    hold_lead(phy, threshold + CHUNK_WORDS, 12);
+    hold_lead(threshold + CHUNK_WORDS, 12, 0, 0);
     gaps[phy].skip_words = 2 * CHUNK_WORDS;
-    hold_lead(phy, threshold - CHUNK_WORDS, 12);
+    hold_lead(threshold - CHUNK_WORDS, 12, 0, 0);
     gaps[phy].skip_words = CHUNK_WORDS;
-    hold_lead(phy, threshold - 2 * CHUNK_WORDS, 6);
+    hold_lead(threshold - 2 * CHUNK_WORDS, 6, 0, 1);
     if (gap_mode == GAP_SHARED && block_status.high_skew) begin
       fail("high skew not cleared two chunks below the threshold");
     end
     for (int p = 0; p < PHY_LANES; p++) if (p != phy) gaps[p].skip_words = 2 * CHUNK_WORDS;
-    hold_lead(phy, threshold, 12);
+    hold_lead(threshold, 12, 1, 0);
 
     expect_count("alignments", alignments, 1);
     expect_count("losses", losses, 0);
     expect_words(55 * FRAME_WORDS);
-    if (gap_mode == GAP_SHARED && (high_skew_rises == 0 || high_skew_falls == 0)) begin
-      fail($sformatf(
-           "%0d declarations and %0d clearings, expected both", high_skew_rises, high_skew_falls));
+    if (gap_mode == GAP_SHARED) begin
+      expect_count("declarations", high_skew_rises, 2);
+      expect_count("clearings", high_skew_falls, 1);
     end
   endtask
 
+  // One lane leads by 58 lane words and reads 56, 60 or 64 against the
+  // default threshold of 63, so every period has a skew above the threshold
+  // and cycles with every skew at or below the clear level. High skew is
+  // declared once and never cleared, with shared gaps and with jitter.
+  task automatic test_high_skew_swing(input gap_e mode);
+    int lead = 58;
+    int lane = $urandom_range(OTL_LANES - 1, 0);
+    setup(mode, NOMINAL_RATE, 14, 1'b1);
+    set_skew(lane, lead);
+    leading[lane]   = 1'b1;
+    high_skew_words = skew_t'(63);
+    lanes_on        = 1'b1;
+    run_frames(4);
+    expect_count("alignments", alignments, 1);
+    expect_count("declarations after alignment", high_skew_rises, 1);
+    hold_lead(lead, 48, 0, 0);
+    if (swing_windows != hold_windows) begin
+      fail($sformatf("swings in %0d of %0d periods", swing_windows, hold_windows));
+    end
+    expect_count("declarations", high_skew_rises, 1);
+    expect_count("clearings", high_skew_falls, 0);
+    expect_count("losses", losses, 0);
+  endtask
+
+  // One physical lane leads by 48 lane words, so every skew stays at or below
+  // the clear level of the default threshold. Well inside a period the other
+  // lanes drop some words and then the leading lane drops as many, so the lead
+  // goes above the threshold for a few tens of cycles. High skew is declared
+  // at the next tick and cleared at the one after it.
+  task automatic test_high_skew_excursion(input int words);
+    int lead = 48;
+    int phy = $urandom_range(PHY_LANES - 1, 0);
+    int other = (phy + 1) % PHY_LANES;
+    int start = $urandom_range(200, 100);  // cycle of the period
+    int next_tick;
+    bit leader_skips = 1'b0;
+    int first_above = -1;
+    int last_above = -1;
+    int declared = -1;
+    setup(GAP_SHARED, NOMINAL_RATE, 16, 1'b1);
+    for (int q = 0; q < PHY_POSITIONS; q++) set_skew(perm[PHY_POSITIONS*phy+q], lead);
+    high_skew_words = skew_t'(63);
+    lanes_on = 1'b1;
+    run_frames(4);
+    expect_count("alignments", alignments, 1);
+    expect_count("declarations before the excursion", high_skew_rises, 0);
+
+    do @(negedge clk); while (cycle % PERIOD_CYCLES != start);
+    next_tick = cycle - cycle % PERIOD_CYCLES + PERIOD_CYCLES - 1;
+    for (int p = 0; p < PHY_LANES; p++) if (p != phy) gaps[p].skip_words = words;
+    while (cycle < next_tick + 2 * PERIOD_CYCLES) begin
+      bit above = 1'b0;
+      @(negedge clk);
+      if (!leader_skips && gaps[other].skip_words == 0) begin
+        gaps[phy].skip_words = words;
+        leader_skips         = 1'b1;
+      end
+      for (int l = 0; l < OTL_LANES; l++) if (skew[l] > high_skew_words) above = 1'b1;
+      if (above && first_above < 0) first_above = cycle;
+      if (above) last_above = cycle;
+      if (block_status.high_skew && declared < 0) declared = cycle;
+    end
+    $display("skew above the threshold from cycle %0d to %0d, tick at %0d, high skew from %0d",
+             first_above, last_above, next_tick, declared);
+    if (first_above < 0) fail("the skew never went above the threshold");
+    if (last_above >= next_tick) fail("the excursion did not end before the next tick");
+    if (last_above - first_above > 100) fail("the excursion was not short");
+    expect_count("cycle of the declaration", declared, next_tick + 1);
+    expect_count("declarations", high_skew_rises, 1);
+    expect_count("clearings", high_skew_falls, 1);
+    expect_count("losses", losses, 0);
+  endtask
+
   // One period to settle after the step, then the skews of the leading lanes
-  // stay near the lead and the others near zero. The crossings are the
-  // changes a compare in every cycle would make.
-  task automatic hold_lead(input int phy, input int lead, input int periods);
-    int tolerance = (gap_mode == GAP_SHARED) ? CHUNK_WORDS : 5 * CHUNK_WORDS;
-    int rises;
-    int falls;
+  // stay near the lead and the others near zero. The windows are those the
+  // ticks collect, from the cycle of one tick to the cycle before the next.
+  // The crossings are the changes a compare in every cycle would make.
+  int hold_windows;
+  int above_windows;  // a skew above the threshold in some cycle
+  int clear_windows;  // every skew at or below the clear level in every cycle
+  int swing_windows;  // a skew above the threshold and a cycle with all at or below
+
+  task automatic hold_lead(input int lead, input int periods, input int rises_want,
+                           input int falls_want);
+    int tolerance = (gap_mode != GAP_SHARED) ? 5 * CHUNK_WORDS
+        : (lead % CHUNK_WORDS == 0) ? CHUNK_WORDS : 2 * CHUNK_WORDS;
+    int clear_level = clear_words(int'(high_skew_words));
+    int rises = high_skew_rises;
+    int falls = high_skew_falls;
     int first_tick;
     int crossings = 0;
     bit above_seen = 1'b0;
+    bit window_open = 1'b0;
+    bit window_above;
+    bit window_clear_cycle;
+    bit window_clear;
     run_frames(1);
-    rises      = high_skew_rises;
-    falls      = high_skew_falls;
-    first_tick = ticks;
+    first_tick    = ticks;
+    hold_windows  = 0;
+    above_windows = 0;
+    clear_windows = 0;
+    swing_windows = 0;
     for (int c = 0; c < periods * PERIOD_CYCLES; c++) begin
       bit above = 1'b0;
+      bit clear = 1'b1;
       @(negedge clk);
-      for (int position = 0; position < OTL_LANES; position++) begin
-        int lane = perm[position];
-        int want = (position / PHY_POSITIONS == phy) ? lead : 0;
-        if (int'(skew[lane]) > want + tolerance || int'(skew[lane]) + tolerance < want) begin
-          fail($sformatf("lane %0d skew %0d, %0d expected", lane, skew[lane], want));
+      if (cycle % PERIOD_CYCLES == PERIOD_CYCLES - 1) begin
+        if (window_open) begin
+          hold_windows++;
+          if (window_above) above_windows++;
+          if (window_clear) clear_windows++;
+          if (window_above && window_clear_cycle) swing_windows++;
         end
-        if (skew[lane] > high_skew_words) above = 1'b1;
+        window_open        = 1'b1;
+        window_above       = 1'b0;
+        window_clear_cycle = 1'b0;
+        window_clear       = 1'b1;
       end
+      for (int l = 0; l < OTL_LANES; l++) begin
+        int want = leading[l] ? lead : 0;
+        if (int'(skew[l]) > want + tolerance || int'(skew[l]) + tolerance < want) begin
+          fail($sformatf("lane %0d skew %0d, %0d expected", l, skew[l], want));
+        end
+        if (skew[l] > high_skew_words) above = 1'b1;
+        if (int'(skew[l]) > clear_level) clear = 1'b0;
+      end
+      window_above       = window_above || above;
+      window_clear_cycle = window_clear_cycle || clear;
+      window_clear       = window_clear && clear;
       if (c > 0 && above != above_seen) crossings++;
       above_seen = above;
     end
@@ -629,19 +760,25 @@ module tb_otl_deskew;
         "lead %0d over %0d ticks: %0d crossings, %0d declarations, %0d clearings, high skew %0b",
         lead, ticks - first_tick, crossings, high_skew_rises - rises, high_skew_falls - falls,
         block_status.high_skew);
-    if (high_skew_rises - rises + high_skew_falls - falls > ticks - first_tick) begin
-      fail("high skew changed more often than the ticks");
-    end
+    $display("  of %0d periods %0d above, %0d swinging, %0d clear", hold_windows, above_windows,
+             swing_windows, clear_windows);
     if (gap_mode != GAP_SHARED) return;
     if (lead == int'(high_skew_words) && crossings == 0) begin
       fail("the skew never crossed the threshold");
     end
-    if (lead > int'(high_skew_words) && high_skew_falls > falls) begin
-      fail("high skew cleared above the threshold");
+    if (lead >= int'(high_skew_words) && above_windows != hold_windows) begin
+      fail("a period without a skew above the threshold");
     end
-    if (lead < int'(high_skew_words) && high_skew_rises > rises) begin
-      fail("high skew declared below the threshold");
+    if (lead + tolerance <= int'(high_skew_words) && above_windows != 0) begin
+      fail("a skew above the threshold");
     end
+    if (lead + tolerance <= clear_level && clear_windows != hold_windows) begin
+      fail("a skew above the clear level");
+    end
+    expect_count($sformatf("declarations at a lead of %0d", lead), high_skew_rises - rises,
+                 rises_want);
+    expect_count($sformatf("clearings at a lead of %0d", lead), high_skew_falls - falls,
+                 falls_want);
   endtask
 
   // One lane lags all others. At the end of each frame in which it carries
@@ -719,8 +856,10 @@ module tb_otl_deskew;
     ticks           = 0;
     aligned_before  = 1'b0;
     high_skew_model = 1'b0;
-    above_before    = '{2{1'b0}};
-    clear_before    = '{2{1'b1}};
+    above_last      = 1'b0;
+    clear_last      = 1'b1;
+    above_window    = 1'b0;
+    clear_window    = 1'b1;
     high_skew_seen  = 1'b0;
     high_skew_rises = 0;
     high_skew_falls = 0;
@@ -755,6 +894,9 @@ module tb_otl_deskew;
       "skew_measure": test_skew_measure();
       "high_skew_edges": test_high_skew_edges(GAP_SHARED);
       "high_skew_edges_jitter": test_high_skew_edges(GAP_JITTER);
+      "high_skew_swing": test_high_skew_swing(GAP_SHARED);
+      "high_skew_swing_jitter": test_high_skew_swing(GAP_JITTER);
+      "high_skew_excursion": test_high_skew_excursion(24);
       "lagging_lane": test_lagging_lane(40);
       "lagging_lane_far": test_lagging_lane(64);
       "lane_hold": test_lane_hold(30, 12);
