@@ -435,14 +435,14 @@ module bdo_otl_rx_lane
   bad_count_t bad_number_next;
   logic       accept;
   logic       number_event;
-  logic       number_match;
+  logic       flywheel_match;
   llm_t       flywheel;
 
   assign accept = marker && (marker_kind == MARKER_CONFIRMING || marker_kind == MARKER_COUNTED)
       && !recovered && align_state == ALIGN_IN_FRAME && llm_numbered && llm_expected_valid
       && llm_lane == previous_lane;
   assign number_event = marker_counted || counted_stop;
-  assign number_match = marker_counted && llm_numbered && llm_lane == accepted;
+  assign flywheel_match = marker_counted && llm_received == flywheel;
 
   always_comb begin
     recovered_next  = recovered;
@@ -454,7 +454,7 @@ module bdo_otl_rx_lane
       recovered_next  = accept;
       bad_number_next = '0;
     end else if (number_event) begin
-      if (number_match) begin
+      if (flywheel_match) begin
         bad_number_next = '0;
       end else if (bad_number == bad_count_t'(BAD_LANE_FRAMES - 1)) begin
         recovered_next  = 1'b0;
@@ -465,8 +465,8 @@ module bdo_otl_rx_lane
     end
   end
 
-  // The flywheel is the frame tag of the word in s2. It takes the LLM of the
-  // accepting lane frame, whose MFAS word is in s2 at that moment.
+  // The flywheel is the frame tag of the word in s2, so at an MFAS word it holds
+  // the LLM due in that lane frame. It takes the LLM of the accepting lane frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recovered  <= 1'b0;
@@ -674,6 +674,25 @@ module bdo_otl_rx_lane
 
   a_recovered_in_frame :
   assert property (recovered |-> align_state == ALIGN_IN_FRAME);
+
+  // In IR each counted lane frame is held against the flywheel
+  logic       flywheel_miss;
+  bad_count_t bad_number_up;
+  llm_t       flywheel_up;
+
+  assign flywheel_miss = marker_counted && llm_received != flywheel;
+  assign bad_number_up = bad_number + 1'b1;
+  assign flywheel_up   = (flywheel == LLM_LAST) ? '0 : flywheel + 1'b1;
+
+  a_flywheel_miss_counted :
+  assert property (recovered && flywheel_miss |=> bad_number == $past(bad_number_up) || !recovered);
+
+  a_flywheel_hit_restarts :
+  assert property (recovered && marker_counted && !flywheel_miss |=> recovered && bad_number == '0);
+
+  // In IR the flywheel only steps, so no received LLM moves the words
+  a_flywheel_free_running :
+  assert property (recovered |=> $past(flywheel) == flywheel || $past(flywheel_up) == flywheel);
 
   a_marker_kind_pending :
   assert property (marker_kind == MARKER_CANDIDATE |-> align_state != ALIGN_IN_FRAME);
