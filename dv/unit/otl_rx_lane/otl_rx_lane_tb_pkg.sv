@@ -272,7 +272,7 @@ package otl_rx_lane_tb_pkg;
       if (bad_fas == BAD_LIMIT) leave_frame();
     endfunction
 
-    function void count_markers(bit llm_bad, bit mfas_bad, bit number_ok,
+    function void count_markers(bit llm_bad, bit mfas_bad, bit on_flywheel,
                                 ref model_errors_t errors);
       errors.llm  = llm_bad;
       errors.mfas = mfas_bad;
@@ -291,7 +291,7 @@ package otl_rx_lane_tb_pkg;
         oomfas   = 1'b0;
       end
       if (recovered) begin
-        if (number_ok) begin
+        if (on_flywheel) begin
           bad_number = 0;
         end else if (bad_number == BAD_LIMIT - 1) begin
           recovered  = 1'b0;
@@ -372,9 +372,11 @@ package otl_rx_lane_tb_pkg;
         bit numbered = llm_received < LLM_COUNT;
         bit was_recovered = recovered;  // a lane frame that withdraws a number accepts none
         mark = MARK_NONE;
+        // In IR the whole LLM must equal the flywheel, which carries the LLM due
+        // in this lane frame since it stepped at the lane frame's first word.
         if (kind == MARK_COUNTED) begin
           count_markers(!(llm_known && llm_received == llm_expected), mfas != mfas_expected,
-                        numbered && llm_received % LANES == accepted, errors);
+                        llm_received == flywheel, errors);
         end
         if ((kind == MARK_CONFIRMING || kind == MARK_COUNTED) && !was_recovered && state == IN_FRAME
             && numbered && llm_known && llm_received % LANES == previous_number) begin

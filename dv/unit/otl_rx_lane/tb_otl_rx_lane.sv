@@ -560,6 +560,29 @@ module tb_otl_rx_lane;
     end
   endtask
 
+  // Every position has the FAS block of its current lane frame behind it
+  function automatic bit past_fas_blocks();
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      if (source[q].lane_bit_of(source[q].delivered - 1) % LANE_FRAME_BITS < 128) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Runs until each of the given positions has withdrawn its number. The frame
+  // tags are then checked against the far end again, and so are counted anew.
+  task automatic run_to_withdrawal(bit [PHY_POSITIONS-1:0] positions);
+    bit waiting = 1'b1;
+    while (waiting) begin
+      @(stepped);
+      waiting = 1'b0;
+      for (int q = 0; q < PHY_POSITIONS; q++) begin
+        if (positions[q] && edge_count(q, "oor", 1'b1) == 0) waiting = 1'b1;
+      end
+    end
+    truth_frame = 1'b1;
+    for (int q = 0; q < PHY_POSITIONS; q++) truth_checked[q] = 0;
+  endtask
+
   // TESTS
   task automatic test_offsets();
     for (int round = 0; round < 4; round++) begin
@@ -860,6 +883,80 @@ module tb_otl_rx_lane;
     expect_locked();
   endtask
 
+  // The physical lane holds while the far end sends whole lane frames at one
+  // word a cycle, and those words are lost. Every position stays IF with its
+  // number and a flywheel 20 x frames behind. One LLM and one MFAS error come
+  // with the first lane frame after the resume, the fifth withdraws the number,
+  // and the next accepts it with its own LLM.
+  task automatic test_lost_frames(int frames);
+    longint resume_frame[PHY_POSITIONS];
+    new_sources();
+    // A hold of two lane frames is longer than a stopped period of 20 x 467 cycles
+    if (frames > 1) frame_period = period_t'(1000);
+    gap_mode = GAP_RANDOM;
+    clear_counts();
+    acquire();
+    run_to_frame(0, 3);
+    while (!past_fas_blocks()) @(stepped);
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      resume_frame[q] = source[q].current_frame() + frames;
+      source[q].slip_at = source[q].delivered;
+      source[q].slip = frames * int'(LANE_FRAME_BITS);
+    end
+    truth_frame = 1'b0;
+    gap_mode = GAP_STOPPED;
+    run(longint'(frames) * LANE_FRAME_WORDS);
+    gap_mode = GAP_RANDOM;
+    run_to_withdrawal('1);
+    for (int q = 0; q < PHY_POSITIONS; q++) run_to_frame(q, resume_frame[q] + BAD_LIMIT + 3);
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      expect_edges(q, "oof", 0, 1);
+      expect_edges(q, "oor", 1, 2);
+      expect_edge_frame(q, "oor", 1'b1, 0, resume_frame[q] + BAD_LIMIT);
+      expect_edge_frame(q, "oor", 1'b0, 1, resume_frame[q] + BAD_LIMIT + 1);
+      expect_edges(q, "oollm", 0, 0);
+      expect_errors(q, 0, 1, 1);
+      $display("position %0d: OOR in lane frame %0d, %0d words checked after it", q,
+               resume_frame[q] + BAD_LIMIT, truth_checked[q]);
+    end
+    expect_locked();
+  endtask
+
+  // The candidate and the confirming lane frame of position 2 carry LLMs 20 k
+  // above the far end's, so the number is accepted with a flywheel 20 k ahead.
+  // Lane frames 3 to 7 differ from it, 7 withdraws the number and 8 accepts it
+  // with its own LLM. A lone LLM 20 j off in lane frame 10 then costs one count
+  // and the LLM errors of 10 and 11, and moves no word.
+  task automatic test_llm_offset_lock();
+    int offset = LANES * $urandom_range(11, 1);
+    new_sources();
+    for (int f = 1; f <= 2; f++) begin
+      source[2].llm_value[f] = (source[2].clean_llm(f) + offset) % LLM_COUNT;
+    end
+    source[2].llm_value[10] = (source[2].clean_llm(10) + LANES * $urandom_range(11, 1)) % LLM_COUNT;
+    truth_frame = 1'b0;
+    gap_mode = GAP_RANDOM;
+    clear_counts();
+    acquire();
+    run_to_withdrawal(5'b00100);
+    run_to_frame(2, 13);
+    expect_edges(2, "oof", 0, 1);
+    expect_edge_frame(2, "oof", 1'b0, 0, 2);
+    expect_edges(2, "oor", 1, 2);
+    expect_edge_frame(2, "oor", 1'b0, 0, 2);
+    expect_edge_frame(2, "oor", 1'b1, 0, 7);
+    expect_edge_frame(2, "oor", 1'b0, 1, 8);
+    expect_edges(2, "oollm", 0, 0);
+    expect_errors(2, 0, 3, 0);
+    $display("LLM offset %0d: %0d words checked after the withdrawal", offset, truth_checked[2]);
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      if (q == 2) continue;
+      expect_edges(q, "oor", 0, 1);
+      expect_errors(q, 0, 0, 0);
+    end
+    expect_locked();
+  endtask
+
   // Positions 0 and 1 carry lane frames at bit offset 0, so every aligned word
   // is one whole lane word. The physical lane holds for 30 cycles after some of
   // the words that end a chunk on position 0, and the next word must not wait
@@ -977,6 +1074,9 @@ module tb_otl_rx_lane;
       "slip_word_edge": test_slip(-1, 7);
       "slip_start_delete": test_slip(1, 0);
       "slip_start_insert": test_slip(-1, 0);
+      "lost_frames_1": test_lost_frames(1);
+      "lost_frames_2": test_lost_frames(2);
+      "llm_offset_lock": test_llm_offset_lock();
       "latency_hold": test_latency_hold();
       "reset_mid_traffic": test_reset_mid_traffic();
       "random_mix": test_random_mix();
