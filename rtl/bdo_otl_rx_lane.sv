@@ -400,34 +400,35 @@ module bdo_otl_rx_lane
   // Previous lane frame, kept as the values the next one must carry
   llm_t llm_expected;
   logic llm_expected_valid;  // the previous LLM was below 240
-  lane_t previous_lane;
   logic [7:0] mfas_expected;
   logic marker_read;
   logic marker_counted;
+  logic llm_in_sequence;  // the LLM is the previous one plus 20
   logic llm_error;
   logic mfas_error;
 
   assign marker_read = marker && (marker_kind != MARKER_NONE);
   assign marker_counted = marker && (marker_kind == MARKER_COUNTED);
-  assign llm_error = (marker_counted && !(llm_expected_valid && llm_received == llm_expected))
-      || counted_stop;
+  assign llm_in_sequence = llm_expected_valid && llm_received == llm_expected;
+  assign llm_error = (marker_counted && !llm_in_sequence) || counted_stop;
   assign mfas_error = (marker_counted && mfas_received != mfas_expected) || counted_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llm_expected       <= '0;
       llm_expected_valid <= 1'b0;
-      previous_lane      <= '0;
       mfas_expected      <= '0;
     end else if (marker_read) begin
       llm_expected       <= llm_after(llm_received);
       llm_expected_valid <= llm_numbered;
-      previous_lane      <= llm_lane;
       mfas_expected      <= mfas_received + LLM_STEP;
     end
   end
 
   // LANE NUMBER RECOVERY
+  // A number is accepted only from an LLM without error against the previous
+  // lane frame, not just one of the same number, so that a two-bit error that
+  // keeps the number cannot load the flywheel 20 off.
   logic       recovered;
   logic       recovered_next;
   lane_t      accepted;
@@ -439,8 +440,7 @@ module bdo_otl_rx_lane
   llm_t       flywheel;
 
   assign accept = marker && (marker_kind == MARKER_CONFIRMING || marker_kind == MARKER_COUNTED)
-      && !recovered && align_state == ALIGN_IN_FRAME && llm_numbered && llm_expected_valid
-      && llm_lane == previous_lane;
+      && !recovered && align_state == ALIGN_IN_FRAME && llm_numbered && llm_in_sequence;
   assign number_event = marker_counted || counted_stop;
   assign flywheel_match = marker_counted && llm_received == flywheel;
 
@@ -674,6 +674,36 @@ module bdo_otl_rx_lane
 
   a_recovered_in_frame :
   assert property (recovered |-> align_state == ALIGN_IN_FRAME);
+
+  // Acceptance is checked against the last LLM read, kept here apart from the
+  // expected LLM of the error check
+  llm_t previous_llm;
+  logic previous_numbered;
+  llm_t previous_due;
+  logic accept_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_llm      <= '0;
+      previous_numbered <= 1'b0;
+    end else if (marker_read) begin
+      previous_llm      <= llm_received;
+      previous_numbered <= llm_numbered;
+    end
+  end
+
+  assign previous_due = llm_after(previous_llm);
+  assign accept_allowed = marker && llm_numbered && previous_numbered && llm_received == previous_due;
+
+  a_accept_in_sequence :
+  assert property (!recovered ##1 recovered |-> $past(accept_allowed));
+
+  // The flywheel takes the accepted LLM and the bad lane frame count starts at zero
+  a_accept_loads :
+  assert property (accept |=> recovered && bad_number == '0 && flywheel == $past(llm_received));
+
+  a_accept_number :
+  assert property (accept |=> accepted == $past(llm_lane));
 
   // In IR each counted lane frame is held against the flywheel
   logic       flywheel_miss;
