@@ -193,7 +193,6 @@ package otl_rx_lane_tb_pkg;
     int llm_received;
     int llm_expected;
     bit llm_known;
-    int previous_number;
     int mfas_expected;
     bit recovered;
     int accepted;
@@ -224,7 +223,6 @@ package otl_rx_lane_tb_pkg;
       llm_received = 0;
       llm_expected = 0;
       llm_known = 0;
-      previous_number = 0;
       mfas_expected = 0;
       recovered = 0;
       accepted = 0;
@@ -378,17 +376,17 @@ package otl_rx_lane_tb_pkg;
           count_markers(!(llm_known && llm_received == llm_expected), mfas != mfas_expected,
                         llm_received == flywheel, errors);
         end
+        // In OOR a number is accepted only from an LLM that is the previous one plus 20
         if ((kind == MARK_CONFIRMING || kind == MARK_COUNTED) && !was_recovered && state == IN_FRAME
-            && numbered && llm_known && llm_received % LANES == previous_number) begin
+            && numbered && llm_known && llm_received == llm_expected) begin
           recovered  = 1'b1;
           accepted   = llm_received % LANES;
           flywheel   = llm_received;
           bad_number = 0;
         end
-        llm_known       = numbered;
-        llm_expected    = (llm_received + FRAMES_PER_LANE_FRAME) % LLM_COUNT;
-        previous_number = llm_received % LANES;
-        mfas_expected   = (mfas + FRAMES_PER_LANE_FRAME) % 256;
+        llm_known     = numbered;
+        llm_expected  = (llm_received + FRAMES_PER_LANE_FRAME) % LLM_COUNT;
+        mfas_expected = (mfas + FRAMES_PER_LANE_FRAME) % 256;
       end
       post(cycle + MARKER_LATENCY, errors);
 

@@ -957,6 +957,55 @@ module tb_otl_rx_lane;
     expect_locked();
   endtask
 
+  // Position 1 carries lane number 3 with LLM 23 in the candidate lane frame 1.
+  // The LLM 43 of the confirming lane frame is read as 63, two bits off and of
+  // the same number. Lane frame 2 (63 after 23) and 3 (63 after 63) accept
+  // nothing, and 4 (83) accepts the number with its own LLM. LLMs 20 j off in
+  // lane frames 5 to 8 then count four bad lane frames from zero, so the number
+  // stays.
+  task automatic test_llm_confirm_error();
+    int offset = LANES * $urandom_range(11, 1);
+    int first_tag;
+    longint first_frame;
+    new_sources();
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      if (q != 1 && source[q].number == 3) new_source(q, source[1].number, $urandom_range(15, 0));
+    end
+    new_source(1, 3, $urandom_range(15, 0), 0);
+    source[1].llm_value[2] = source[1].clean_llm(2) ^ 8'h14;
+    for (int f = 5; f <= 8; f++) begin
+      source[1].llm_value[f] = (source[1].clean_llm(f) + offset) % LLM_COUNT;
+    end
+    if (source[1].sent_llm(1) != 23 || source[1].sent_llm(2) != 63 || source[1].sent_llm(4) != 83)
+      fail("position 1 does not carry LLMs 23, 63 and 83 in lane frames 1, 2 and 4");
+    gap_mode = GAP_RANDOM;
+    clear_counts();
+    apply_reset();
+    while (!word[1].valid) @(stepped);
+    first_tag   = int'(word[1].frame);
+    first_frame = source[1].current_frame();
+    run_to_frame(1, 11);
+    if (first_frame != 4 || first_tag != source[1].sent_llm(4)) begin
+      fail($sformatf(
+           "first word of position 1 in lane frame %0d with frame tag %0d", first_frame, first_tag
+           ));
+    end
+    expect_edges(1, "oof", 0, 1);
+    expect_edge_frame(1, "oof", 1'b0, 0, 2);
+    expect_edges(1, "oor", 0, 1);
+    expect_edge_frame(1, "oor", 1'b0, 0, 4);
+    expect_edges(1, "oollm", 0, 0);
+    expect_errors(1, 0, 3, 0);
+    $display("LLM offset %0d in lane frames 5 to 8: %0d words checked", offset, truth_checked[1]);
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      if (q == 1) continue;
+      expect_edges(q, "oor", 0, 1);
+      expect_edge_frame(q, "oor", 1'b0, 0, 2);
+      expect_errors(q, 0, 0, 0);
+    end
+    expect_locked();
+  endtask
+
   // Positions 0 and 1 carry lane frames at bit offset 0, so every aligned word
   // is one whole lane word. The physical lane holds for 30 cycles after some of
   // the words that end a chunk on position 0, and the next word must not wait
@@ -1077,6 +1126,7 @@ module tb_otl_rx_lane;
       "lost_frames_1": test_lost_frames(1);
       "lost_frames_2": test_lost_frames(2);
       "llm_offset_lock": test_llm_offset_lock();
+      "llm_confirm_error": test_llm_confirm_error();
       "latency_hold": test_latency_hold();
       "reset_mid_traffic": test_reset_mid_traffic();
       "random_mix": test_random_mix();
