@@ -193,7 +193,6 @@ package otl_rx_lane_tb_pkg;
     int llm_received;
     int llm_expected;
     bit llm_known;
-    int previous_number;
     int mfas_expected;
     bit recovered;
     int accepted;
@@ -224,7 +223,6 @@ package otl_rx_lane_tb_pkg;
       llm_received = 0;
       llm_expected = 0;
       llm_known = 0;
-      previous_number = 0;
       mfas_expected = 0;
       recovered = 0;
       accepted = 0;
@@ -272,7 +270,7 @@ package otl_rx_lane_tb_pkg;
       if (bad_fas == BAD_LIMIT) leave_frame();
     endfunction
 
-    function void count_markers(bit llm_bad, bit mfas_bad, bit number_ok,
+    function void count_markers(bit llm_bad, bit mfas_bad, bit on_flywheel,
                                 ref model_errors_t errors);
       errors.llm  = llm_bad;
       errors.mfas = mfas_bad;
@@ -291,7 +289,7 @@ package otl_rx_lane_tb_pkg;
         oomfas   = 1'b0;
       end
       if (recovered) begin
-        if (number_ok) begin
+        if (on_flywheel) begin
           bad_number = 0;
         end else if (bad_number == BAD_LIMIT - 1) begin
           recovered  = 1'b0;
@@ -372,21 +370,23 @@ package otl_rx_lane_tb_pkg;
         bit numbered = llm_received < LLM_COUNT;
         bit was_recovered = recovered;  // a lane frame that withdraws a number accepts none
         mark = MARK_NONE;
+        // In IR the whole LLM must equal the flywheel, which carries the LLM due
+        // in this lane frame since it stepped at the lane frame's first word.
         if (kind == MARK_COUNTED) begin
           count_markers(!(llm_known && llm_received == llm_expected), mfas != mfas_expected,
-                        numbered && llm_received % LANES == accepted, errors);
+                        llm_received == flywheel, errors);
         end
+        // In OOR a number is accepted only from an LLM that is the previous one plus 20
         if ((kind == MARK_CONFIRMING || kind == MARK_COUNTED) && !was_recovered && state == IN_FRAME
-            && numbered && llm_known && llm_received % LANES == previous_number) begin
+            && numbered && llm_known && llm_received == llm_expected) begin
           recovered  = 1'b1;
           accepted   = llm_received % LANES;
           flywheel   = llm_received;
           bad_number = 0;
         end
-        llm_known       = numbered;
-        llm_expected    = (llm_received + FRAMES_PER_LANE_FRAME) % LLM_COUNT;
-        previous_number = llm_received % LANES;
-        mfas_expected   = (mfas + FRAMES_PER_LANE_FRAME) % 256;
+        llm_known     = numbered;
+        llm_expected  = (llm_received + FRAMES_PER_LANE_FRAME) % LLM_COUNT;
+        mfas_expected = (mfas + FRAMES_PER_LANE_FRAME) % 256;
       end
       post(cycle + MARKER_LATENCY, errors);
 
