@@ -755,14 +755,17 @@ A value written to ``LATENCY`` in ``TX_CTRL`` comes into use at the take
 point. That is the first cycle, from the cycle after the write is decoded, in
 which either of these holds:
 
-* no slot launched in an earlier cycle still awaits its word;
+* no slot launched in an earlier cycle still awaits its word (a slot whose
+  word is due in this cycle still awaits it);
 * a slot requests word 0 of a frame, as the transmitter counts the slots
   (Transmit in the OTL part of :doc:`specification`).
 
-Before the first ``sof`` after reset only the first case applies. The slot in
-the take cycle, if any, and every later slot use the new value. Slots launched
-before the take point keep the latency they were launched with. On an
-increase nothing is lost, and ``otu_tx`` and ``lane_tx`` simply have a gap.
+The value taken is the one in ``TX_CTRL`` at the take point, so a second
+write before the take replaces the first. Before the first ``sof`` after
+reset only the first case applies. The slot in the take cycle, if any, and
+every later slot use the new value. Slots launched before the take point keep
+the latency they were launched with. On an increase nothing is lost, and the
+gearbox sees a gap in ``lane_tx`` as long as the increase.
 
 On a decrease, a slot launched before the take point whose word would be due
 in or after the cycle in which the take slot's word is due is dropped, as the
@@ -770,13 +773,20 @@ framer drops its word. The dropped slots are the last ones launched before
 the take point, at most as many as the old minus the new latency.
 
 * No word is expected for a dropped slot. It sets no error, and no
-  ``lane_tx`` word is sent for it. A word that comes in such a cycle is the
-  answer of the new slot due then.
-* Slots are dropped only at a take in the second case, so the frame that ends
-  at the take point is short on ``otu_tx``, and the ``sof`` of the take
-  slot's word is a misplaced ``sof``. It sets ``TX_SOF_ERROR`` and starts a
-  new frame with the next LLM and a new block-row count, as any misplaced
-  ``sof`` does (:doc:`specification`).
+  ``lane_tx`` word is sent for it, so the gearbox sees the missing lane words
+  of the dropped slots.
+* A word that comes in a dropped slot's due cycle is the answer of the new
+  slot due then or, when none is due, an unexpected word
+  (``TX_UNEXPECTED``).
+* Slots are dropped only at a take in the second case. When at least one is
+  dropped, the frame that ends at the take point is short on ``otu_tx``, and
+  the ``sof`` of the take slot's word is a misplaced ``sof``. It starts a new
+  frame with the next LLM and a new block-row count, as any misplaced ``sof``
+  does (:doc:`specification`). As for any misplaced ``sof``, its event comes
+  in the cycle after the take slot's word is due, and ``TX_SOF_ERROR`` is set
+  from the cycle after that.
+* With no slot dropped, the take slot's ``sof`` is in place and
+  ``TX_SOF_ERROR`` is not set.
 * At the far end every logical lane loses the lane words of the dropped
   slots. The far end's lanes slip and lose lane alignment until they find it
   again (FAS errors, OOF after 5 lane frames, then acquisition).
@@ -785,10 +795,31 @@ To lower the latency without a loss, software stops ``lane_tx_slot`` for at
 least the old latency, so that the first case applies.
 
 In a system ``TX_LATENCY`` is the framer's ``CLIENT_LATENCY`` + 3 + the FEC
-encoder's delay, and both blocks must take their new values at the same slot.
-Software therefore writes both so that their write decodes fall between the
-same two word-0 slots. With the slots running, the framer's take point is its
-request of word 0 of row 1.
+encoder's delay. That delay is assumed constant, also across a short frame.
+Both blocks must take their new values at the same slot. For each block, the
+first slot with the new value is the first slot after its write is decoded
+that either requests word 0 of a frame (word 0 of row 1 for the framer) or,
+by its first case, comes more than its old latency after the slot before it.
+
+* Both blocks take at the word-0 slot when both writes are decoded between
+  the same two word-0 slots and, from the earlier decode on, no slot before
+  the word-0 slot comes more than the old client latency after the slot
+  before it.
+* When such a slot comes after the framer's decode, the framer takes there,
+  before the word-0 slot. With a client latency of 0 every slot is one, so
+  the framer takes at its first slot after the decode. The OTL block takes
+  at the same slot only when that slot comes after its own decode and more
+  than the old ``TX_LATENCY`` after the slot before it.
+* An early framer take that the OTL block does not share, or writes that
+  straddle a word-0 slot, make the two blocks take at different slots. The
+  words between are lost as for a wrong latency. They give ``TX_MISSING``
+  and ``TX_UNEXPECTED``, and possibly misplaced ``sof`` and a slip of the far
+  end's lanes.
+* A common take strobe would need a port on the framer, whose ports are kept
+  as they are.
+
+Software that cannot meet these conditions changes both latencies with the
+slots stopped for at least the old ``TX_LATENCY``.
 
 OTL builds
 ----------
@@ -912,18 +943,31 @@ OTL configuration fields
 
 * ``PERIOD`` is the frame period in core cycles, which times every 3 ms
   integration and the stopped-lane rule. It is never 0, because a write that
-  would leave it at 0 is refused (`OTL register map`_).
+  would leave it at 0 is refused (`OTL register map`_). Software should write
+  it in one access that covers both of its bytes (``pstrb[1:0]`` = 11),
+  because a write of one byte is refused when, with the other byte as it
+  stands, it would leave ``PERIOD`` at 0.
 * ``LOF_PERIODS``, ``LOR_PERIODS`` and ``LOL_PERIODS`` are the integration
   counts of LOF, LOR and LOL in frame periods.
 * ``HIGH_SKEW`` is the high-skew threshold in lane words. The alarm is
-  evaluated at the frame-period ticks with one chunk (4 lane words) of
-  hysteresis, as the OTL part of :doc:`specification` gives under LOL and
-  skew. The reset value, 63 lane words, is 126 lane bytes, the 180 ns that
-  100GBASE-R optics allow.
+  decided at each frame-period tick on the skews of the whole period, with
+  one chunk (4 lane words) of hysteresis, as the OTL part of
+  :doc:`specification` gives under LOL and skew. The reset value, 63 lane
+  words, is 126 lane bytes, the 180 ns that 100GBASE-R optics allow. Note
+  these consequences when choosing it:
+
+  * The deskew's four write groups take turns, so a lane's skew reading
+    swings by one chunk. A lane whose true skew is within one chunk below
+    ``HIGH_SKEW`` can keep high skew declared.
+  * A value below 4 declares high skew on any link, even one without lane
+    skew, because the swing alone reads 4 lane words.
+  * The first tick after a write still judges the cycles before the write
+    with the old value.
 * ``RESTORE`` set puts OA2 back into frame byte 5 of each received frame, and
   ``INSERT`` set writes the LLM into it on transmit.
 * ``LATENCY`` is the number of cycles from ``otu_tx_slot`` to its word on
   ``otu_tx``. A new value comes into use at its take point (`OTL ports`_).
+  No register reads the latency in use.
 
 A configuration write takes effect at the end of the cycle in which it is
 decoded, the cycle before its PREADY. What each unit then does with a changed

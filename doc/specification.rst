@@ -961,14 +961,18 @@ Lane alarms
 * Lane number recovery. The lane is out of recovery (OOR) from reset and
   whenever it is OOF. A lane number is the LLM modulo 20, and an LLM of 240 or
   more has none. In OOR, a lane frame (the confirming one or a counted one)
-  whose number equals that of the lane's previous lane frame accepts it, and
-  the lane enters IR. In IR, the received LLM of every counted lane frame is
-  compared with the flywheel value for that lane frame (see the LLM flywheel
-  below), and an LLM of 240 or more always differs. The lane enters OOR and
-  withdraws the number after 5 consecutive counted lane frames whose LLM
-  differs (a stopped period is one). A counted lane frame whose LLM equals the
-  flywheel value restarts that count. The lane frame that withdraws a number
-  accepts none, even when its number equals that of the lane frame before it.
+  accepts its number only when its LLM is below 240 and is exactly the
+  previous lane frame's LLM plus 20, modulo 240. That is, it has no LLM error
+  against the previous lane frame, and the previous LLM was below 240 too.
+  The lane then enters IR, the flywheel takes the accepting LLM, and the count
+  of lane frames that differ from the flywheel starts at zero.
+* In IR, the received LLM of every counted lane frame is compared with the
+  flywheel value for that lane frame (see the LLM flywheel below), and an LLM
+  of 240 or more always differs. The lane enters OOR and withdraws the number
+  after 5 consecutive counted lane frames whose LLM differs (a stopped period
+  is one). A counted lane frame whose LLM equals the flywheel value restarts
+  that count. The lane frame that withdraws a number accepts none, even when
+  its LLM is in sequence with the one before it.
 * LOR: the same integrating timer on OOR and IR, with ``lor_periods``.
 * OOLLM: 5 consecutive counted lane frames with an LLM error declare it, and
   the first counted lane frame without one clears it. Lane frames that are not
@@ -997,10 +1001,16 @@ when the lane is IF and IR with the check made at the arrival of that lane
 word, before the LLM and MFAS read there take effect, so the first word passed
 is lane frame word 4 of the accepting lane frame.
 
-An isolated errored LLM costs one count toward OOR and never moves a lane's
-data. A lane that lost a whole number of lane frames of words while staying
-IF, or that took an errored LLM at acceptance, sees every clean LLM differ
-from its flywheel, so it returns to OOR and accepts its number again.
+An isolated errored LLM in IR costs one count toward OOR and never moves a
+lane's data. In OOR it stops both its own lane frame and the next one from
+accepting. Acceptance then comes one lane frame later when the error is in
+the lane frame before the one that would have accepted, and two lane frames
+later when it is in that lane frame itself.
+
+A lane that lost a whole number of lane frames of words while staying IF, or
+that accepted its number from two errored LLMs in sequence with each other,
+sees every clean LLM differ from its flywheel. It returns to OOR and accepts
+its number again.
 
 A lane that is IF and receives clean lane frames is IF and IR, with a flywheel
 equal to its LLM, from its 6th counted lane frame on, and the block then
@@ -1094,13 +1104,19 @@ LOL and skew:
 * The skew of a logical lane is its lead minus the least lead of the 20 lanes,
   times four, in lane words. It moves in steps of four lane words as chunks are
   written, is measured every cycle, and is zero while not aligned.
-* High skew is evaluated at every frame-period tick, the tick of the LOL
-  integration. At a tick while the block is aligned, it is declared when the
-  skew of any logical lane is above ``high_skew_words``, and cleared when the
-  skew of every lane is at most ``high_skew_words`` minus 4 lane words (one
-  chunk), or is zero when ``high_skew_words`` is below 4. Between the two it
-  holds. The status changes in the cycle after the tick. High skew is cleared
-  when the block leaves alignment.
+* High skew is decided at every frame-period tick, the tick of the LOL
+  integration, from the skews of every cycle since the previous tick. The
+  tick in cycle T collects the skews of cycles T-1 back to the cycle of the
+  previous tick, each compared with ``high_skew_words`` as it was in that
+  cycle. Cycles up to the last one out of alignment are not collected.
+* At a tick while the block is aligned, high skew is declared when some
+  lane's skew was above ``high_skew_words`` in some collected cycle. It is
+  cleared when every lane's skew was at most ``high_skew_words`` minus 4 lane
+  words (one chunk) in every collected cycle, or at most 0 when
+  ``high_skew_words`` is below 4. Otherwise it holds. It changes in the cycle
+  after the tick.
+* High skew reads 0 in every cycle out of alignment. It falls in the first of
+  them, also when a tick falls in that cycle or in the last aligned one.
 
 The receive latency is counted from the cycle in which the reorder has the last
 lane word of the word and of every earlier word. For the words of the start row
@@ -1133,8 +1149,11 @@ Transmit
   block-row count.
 * The transmitter knows the word of every slot once it has taken a ``sof``
   after reset. Slots are counted from the slot whose word carried that
-  ``sof``, 408 words a frame, and a misplaced ``sof`` restarts the count at
-  its own slot. The take point of a new ``tx_latency`` uses this count.
+  ``sof``, 408 words a frame. The count restarts at the slot of every ``sof``
+  taken, so a misplaced ``sof`` moves the next take point of a new
+  ``tx_latency`` with it. Whether a slot launched in the cycle in which a
+  ``sof`` is taken is a word-0 slot is decided by the count before that
+  ``sof``.
 * With ``llm_insert`` set (the default), frame byte 5 of word 0 is replaced by
   the frame's LLM. Otherwise it passes. A new ``llm_insert`` applies from the
   frame whose word 0 arrives on ``otu_tx`` in or after the cycle in which the
