@@ -459,3 +459,94 @@ The review also raised three points that :doc:`specification` now states.
   ``LLM_CTRL``). ``otl/rx_llm_restore_on``, ``otl/rx_llm_restore_off``,
   ``otl_deskew/restore_off`` and ``otl/tx_loopback_no_restore`` test both
   settings.
+
+Review of the OTL4.4 fixes
+--------------------------
+
+The four rule changes (the lane number checked against the flywheel, high
+skew decided once per period, the guarded frame period and the transmit
+latency taken at the frame start) were reviewed in the same way before
+release, with the requirements and the rule text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 30 22
+
+   * - id
+     - severity
+     - failing case
+     - fix or reason for none
+     - covered by
+   * - F1
+     - high
+     - The framer and the OTL block take a new latency at different slots
+       when the framer alone takes by its first case before the word-0 slot
+       (a client latency of 0, or a slot that comes more than the old client
+       latency but at most the old ``TX_LATENCY`` after the slot before it),
+       or when the two writes straddle a word-0 slot. Even an increase then
+       garbles a frame or slips the far end's lanes.
+     - None in the OTL block alone. A common take strobe needs a port on the
+       framer, and the framer's ports are kept as they are. The conditions
+       for a common take are stated in :doc:`interface`.
+     - ``system/system_latency_change`` and
+       ``system/system_latency_lossless`` write both registers in the same
+       cycle early in a frame, with client latencies of 4 and more. The
+       mismatched cases are not tested.
+   * - F2
+     - medium
+     - A lower ``TX_LATENCY`` in traffic drops up to as many slots as the
+       old minus the new latency, with their lane words. Every far-end lane
+       slips, and the far end is out of alignment for about seven lane
+       frames (about 65,000 cycles), against about 3,300 cycles for the
+       framer alone. A lossless stepped decrease, one step per idle slot
+       cycle, would need the framer to step the same way.
+     - None. The loss is documented, with the lossless procedure of
+       stopping the slots.
+     - ``otl/tx_latency_down``, ``otl/tx_latency_down_gaps``,
+       ``otl/tx_latency_down_stray`` and ``otl/tx_latency_down_stopped``.
+       ``system/system_latency_change`` predicts and checks the far end's
+       slip and recovery.
+   * - F3
+     - medium
+     - High skew decided on the skews of the tick's cycle alone still
+       chatters. The write rotation swings a lane's skew reading by one
+       chunk, and successive ticks sample every phase of it, because 467 mod
+       4 is 3.
+     - The decision uses the skews of every cycle of the period.
+     - ``otl_deskew/high_skew_swing`` and
+       ``otl_deskew/high_skew_swing_jitter``.
+   * - F4
+     - low
+     - A skew excursion above the threshold shorter than a period was
+       missed. A step beyond the capacity overflows within about 70 cycles.
+     - As F3.
+     - ``otl_deskew/high_skew_excursion``.
+   * - F5
+     - low
+     - A two-bit error in the accepting lane frame's LLM that keeps the lane
+       number (43 read as 63) was accepted and loaded the flywheel 20 off.
+       The lane's words then carried tags 1,020 blocks off for about six
+       lane frames.
+     - Acceptance needs an LLM in sequence with the previous one.
+     - ``otl_rx_lane/llm_confirm_error``, and the assertions of
+       ``bdo_otl_rx_lane`` that every acceptance has an LLM in sequence.
+   * - F6
+     - low
+     - ``PERIOD`` written byte by byte, high byte first, from 256 to 255.
+       The first write is refused and the second makes 511.
+     - None in the RTL. :doc:`interface` says to write both bytes in one
+       access.
+     - The assertions of ``bdo_otl_regs`` check in every simulation of the
+       block that a write that would leave ``PERIOD`` at 0 is refused with
+       PSLVERR and leaves ``FRAME_CTRL`` unchanged. No listed test makes such
+       a write on purpose.
+
+The review also found points that the rule text left unstated. The take
+point in :doc:`interface` now states that a slot whose word is due in the
+current cycle still awaits it, that a second write before a take replaces
+the first, that ``TX_SOF_ERROR`` is not set at a take that drops no slot,
+what a stray answer in a dropped slot's cycle is, what the gearbox sees on
+``lane_tx``, and that the FEC encoder's delay is assumed constant.
+:doc:`specification` states what a tick does when the block leaves alignment
+in the same cycle (LOL and skew), and that the count of lane frames that
+differ from the flywheel starts at zero at acceptance (lane alarms).
