@@ -185,6 +185,23 @@ APB and interrupt:
   bit, or of the mask write that disables it. A mask write that enables a
   sticky bit already set raises ``irq`` in the cycle after its PREADY.
 
+Port delays of both blocks:
+
+Synthesis and layout of ``bdo_top`` and ``bdo_otl_top`` (``syn/constraint.sdc``
+and ``syn/otl_constraint.sdc``) assume the delays below. They are counted from
+the clock as it reaches the block's registers, not from the ``clk`` port,
+because the neighbouring blocks hang on the same clock root.
+
+==================================================  =======  =======
+delay                                               maximum  minimum
+==================================================  =======  =======
+input delay, every input but ``clk`` and ``rst_n``  500 ps   50 ps
+output delay, every output                          500 ps   20 ps
+==================================================  =======  =======
+
+``rst_n`` is not timed from the port. Its release is timed from the reset
+synchronizer on.
+
 Builds
 ------
 
@@ -367,6 +384,9 @@ The trail index t is 0 for SM, 1 for PM and 2 to 7 for TCM1 to TCM6.
   MFAS[2:0] equals ``LEVEL``, and the other frames carry the client's bytes.
 * ``INS_GCC1``, ``INS_GCC2`` and ``IDLE`` are described under
   `Timing at the ports`_.
+* The persistence counts are ``TTI``, ``STAT`` and ``PT`` of
+  ``PERSIST_CTRL`` and ``PERSIST`` of ``FTFL_CTRL`` and ``APS_CTRL``. A
+  persistence count of 0 acts as 1.
 
 Status
 ~~~~~~
@@ -400,7 +420,8 @@ offset       name            access  reset       fields
   (see `Timing at the ports`_).
 
 Both bytes of ``DEFECT_STATUS`` use one bit order, and so do ``DEFECT_STICKY``
-and ``DEFECT_MASK``. A bit that a level does not have reads as zero.
+and ``DEFECT_MASK``. In ``DEFECT_STATUS`` and ``DEFECT_STICKY`` a bit that a
+level does not have reads as zero. ``DEFECT_MASK`` keeps every bit written.
 
 =====  ====  ========  ========================================
 bit    name  defect    levels
@@ -700,7 +721,7 @@ port and field                    dir  bits  meaning
 ``lane_tx.valid``                 out  1     four lane words are present
 ``lane_tx.data[p]``               out  80    word of physical lane p, first bit in bit 79
 ``otu_tx_slot``                   out  1     request for one OTU4 word
-``otu_tx.valid``                  in   1     answer to the slot ``TX_LATENCY`` cycles earlier
+``otu_tx.valid``                  in   1     answer to the slot ``L`` cycles earlier
 ``otu_tx.data``                   in   320   OTU4 word, first byte in bits [319:312]
 ``otu_tx.sof``                    in   1     word 0 of a frame
 ``apb_req``                       in         APB4 request, as for the framer (`Ports`_)
@@ -720,18 +741,85 @@ of the transmit side is sent at position ``l mod 5`` of physical lane
 * ``otu_rx`` has no backpressure. It carries words only while the block is
   aligned, in order and at most one per cycle.
 * Each ``lane_tx_slot`` leaves as ``otu_tx_slot`` in the same cycle, and its
-  word must come back on ``otu_tx`` exactly ``TX_LATENCY`` cycles later.
-  ``lane_tx`` is valid exactly ``TX_LATENCY`` + 3 cycles after its slot.
-* A new ``TX_LATENCY`` is taken only in a cycle in which no earlier slot
-  still awaits its word, so with slots running it waits for a gap of at least
-  the old latency. Software changes it with the slots stopped, together with
-  the framer's client latency and the FEC encoder's delay that it must equal.
+  word must come back on ``otu_tx`` exactly ``L`` cycles later, where ``L``
+  is the latency in use when the slot is launched. ``lane_tx`` is valid
+  exactly ``L`` + 3 cycles after its slot.
 * ``one_second`` is sampled in each cycle and should be a one-cycle pulse. It
   latches the lane error counters (`OTL error counters`_).
 * ``irq`` is a registered level, the OR of all sticky bits ANDed with their
   mask bits. It rises two cycles after the status change or event that sets
   an enabled sticky bit, and it falls in the cycle after the PREADY of the
   write that clears the last enabled sticky bit or disables it.
+
+A value written to ``LATENCY`` in ``TX_CTRL`` comes into use at the take
+point. That is the first cycle, from the cycle after the write is decoded, in
+which either of these holds:
+
+* no slot launched in an earlier cycle still awaits its word (a slot whose
+  word is due in this cycle still awaits it);
+* a slot requests word 0 of a frame, as the transmitter counts the slots
+  (Transmit in the OTL part of :doc:`specification`).
+
+The value taken is the one in ``TX_CTRL`` at the take point, so a second
+write before the take replaces the first. Before the first ``sof`` after
+reset only the first case applies. The slot in the take cycle, if any, and
+every later slot use the new value. Slots launched before the take point keep
+the latency they were launched with. On an increase nothing is lost, and the
+gearbox sees a gap in ``lane_tx`` as long as the increase.
+
+On a decrease, a slot launched before the take point whose word would be due
+in or after the cycle in which the take slot's word is due is dropped, as the
+framer drops its word. The dropped slots are the last ones launched before
+the take point, at most as many as the old minus the new latency.
+
+* No word is expected for a dropped slot. It sets no error, and no
+  ``lane_tx`` word is sent for it, so the gearbox sees the missing lane words
+  of the dropped slots.
+* A word that comes in a dropped slot's due cycle is the answer of the new
+  slot due then or, when none is due, an unexpected word
+  (``TX_UNEXPECTED``).
+* Slots are dropped only at a take in the second case. When at least one is
+  dropped, the frame that ends at the take point is short on ``otu_tx``, and
+  the ``sof`` of the take slot's word is a misplaced ``sof``. It starts a new
+  frame with the next LLM and a new block-row count, as any misplaced ``sof``
+  does (:doc:`specification`). As for any misplaced ``sof``, its event comes
+  in the cycle after the take slot's word is due, and ``TX_SOF_ERROR`` is set
+  from the cycle after that.
+* With no slot dropped, the take slot's ``sof`` is in place and
+  ``TX_SOF_ERROR`` is not set.
+* At the far end every logical lane loses the lane words of the dropped
+  slots. The far end's lanes slip and lose lane alignment until they find it
+  again (FAS errors, OOF after 5 lane frames, then acquisition).
+
+To lower the latency without a loss, software stops ``lane_tx_slot`` for at
+least the old latency, so that the first case applies.
+
+In a system ``TX_LATENCY`` is the framer's ``CLIENT_LATENCY`` + 3 + the FEC
+encoder's delay. That delay is assumed constant, also across a short frame.
+Both blocks must take their new values at the same slot. For each block, the
+first slot with the new value is the first slot after its write is decoded
+that either requests word 0 of a frame (word 0 of row 1 for the framer) or,
+by its first case, comes more than its old latency after the slot before it.
+
+* Both blocks take at the word-0 slot when both writes are decoded between
+  the same two word-0 slots and, from the earlier decode on, no slot before
+  the word-0 slot comes more than the old client latency after the slot
+  before it.
+* When such a slot comes after the framer's decode, the framer takes there,
+  before the word-0 slot. With a client latency of 0 every slot is one, so
+  the framer takes at its first slot after the decode. The OTL block takes
+  at the same slot only when that slot comes after its own decode and more
+  than the old ``TX_LATENCY`` after the slot before it.
+* An early framer take that the OTL block does not share, or writes that
+  straddle a word-0 slot, make the two blocks take at different slots. The
+  words between are lost as for a wrong latency. They give ``TX_MISSING``
+  and ``TX_UNEXPECTED``, and possibly misplaced ``sof`` and a slip of the far
+  end's lanes.
+* A common take strobe would need a port on the framer, whose ports are kept
+  as they are.
+
+Software that cannot meet these conditions changes both latencies with the
+slots stopped for at least the old ``TX_LATENCY``.
 
 OTL builds
 ----------
@@ -799,10 +887,17 @@ offset, field mask and shift, and the reset values of the configuration
 registers, ``BLOCK_STATUS`` and ``LANE_STATUS``, with the prefix
 ``BDO_OTL_``.
 
-An access returns PSLVERR, with ``prdata`` zero and nothing written, when its
-offset is not in the map, or when it writes an RO register, whatever
-``pstrb`` is. In the per-position arrays, position p sits at the array base
-plus ``4p``, and the offsets of positions 20 to 31 are not in the map.
+An access returns PSLVERR, with ``prdata`` zero and nothing written, in any
+of these cases:
+
+* the offset is not in the map
+* the register is RO and the access is a write, whatever ``pstrb`` is
+* the access writes ``FRAME_CTRL`` and would leave ``PERIOD`` at 0 once the
+  byte strobes are applied (``FRAME_CTRL`` keeps its value, and every other
+  write to it is taken)
+
+In the per-position arrays, position p sits at the array base plus ``4p``,
+and the offsets of positions 20 to 31 are not in the map.
 
 =============  ============  ======  ==========  ============================================
 offset         name          access  reset       fields
@@ -847,18 +942,32 @@ OTL configuration fields
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``PERIOD`` is the frame period in core cycles, which times every 3 ms
-  integration and the stopped-lane rule. It must not be written as 0. The
-  block then ticks every 1,024 cycles and counts a stopped lane only after
-  32,768 cycles without a word, not 20 periods.
+  integration and the stopped-lane rule. It is never 0, because a write that
+  would leave it at 0 is refused (`OTL register map`_). Software should write
+  it in one access that covers both of its bytes (``pstrb[1:0]`` = 11),
+  because a write of one byte is refused when, with the other byte as it
+  stands, it would leave ``PERIOD`` at 0.
 * ``LOF_PERIODS``, ``LOR_PERIODS`` and ``LOL_PERIODS`` are the integration
   counts of LOF, LOR and LOL in frame periods.
-* High skew is raised while the block is aligned and the skew of a lane is
-  above ``HIGH_SKEW``. The reset value, 63 lane words, is 126 lane bytes, the
-  180 ns that 100GBASE-R optics allow.
+* ``HIGH_SKEW`` is the high-skew threshold in lane words. The alarm is
+  decided at each frame-period tick on the skews of the whole period, with
+  one chunk (4 lane words) of hysteresis, as the OTL part of
+  :doc:`specification` gives under LOL and skew. The reset value, 63 lane
+  words, is 126 lane bytes, the 180 ns that 100GBASE-R optics allow. Note
+  these consequences when choosing it:
+
+  * The deskew's four write groups take turns, so a lane's skew reading
+    swings by one chunk. A lane whose true skew is within one chunk below
+    ``HIGH_SKEW`` can keep high skew declared.
+  * A value below 4 declares high skew on any link, even one without lane
+    skew, because the swing alone reads 4 lane words.
+  * The first tick after a write still judges the cycles before the write
+    with the old value.
 * ``RESTORE`` set puts OA2 back into frame byte 5 of each received frame, and
   ``INSERT`` set writes the LLM into it on transmit.
 * ``LATENCY`` is the number of cycles from ``otu_tx_slot`` to its word on
-  ``otu_tx``.
+  ``otu_tx``. A new value comes into use at its take point (`OTL ports`_).
+  No register reads the latency in use.
 
 A configuration write takes effect at the end of the cycle in which it is
 decoded, the cycle before its PREADY. What each unit then does with a changed

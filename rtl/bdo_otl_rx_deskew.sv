@@ -576,13 +576,10 @@ module bdo_otl_rx_deskew
   lead_t [OTL_LANES-1:0] lane_lead;
   lead_t                 least_lead;
   lead_t [OTL_LANES-1:0] skew_chunks;
-  logic  [OTL_LANES-1:0] skew_high;
-  logic                  high_skew;
 
   for (genvar l = 0; l < OTL_LANES; l++) begin : g_skew
     assign lane_lead[l] = lead[l/PORTS][l%PORTS];
     assign skew[l]      = skew_t'(skew_chunks[l]) << SKEW_SHIFT;
-    assign skew_high[l] = skew[l] > high_skew_words;
   end
 
   // Lead over the least advanced lane
@@ -591,12 +588,70 @@ module bdo_otl_rx_deskew
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skew_chunks <= '0;
-      high_skew   <= 1'b0;
     end else begin
       for (int l = 0; l < OTL_LANES; l++) begin
         skew_chunks[l] <= aligned_next ? lane_lead[l] - least_lead : '0;
       end
-      high_skew <= aligned_next && |skew_high;
+    end
+  end
+
+  // HIGH SKEW
+  // The measured skew swings by one chunk with the write rotation, so a tick
+  // decides on every aligned cycle since the previous tick. The lane compares
+  // are registered and then collected, so the tick in cycle T sees the skews
+  // of cycles T-1 back to the cycle of the previous tick, and high skew changes
+  // in cycle T+1.
+  skew_t                 clear_words;  // every lane at or below this clears
+  logic  [OTL_LANES-1:0] lane_above;
+  logic  [OTL_LANES-1:0] lane_within;
+  logic                  any_above;
+  logic                  all_within;
+  logic                  period_above;  // some lane above since the last tick
+  logic                  period_within;  // every lane within since the last tick
+  logic                  tick_above;
+  logic                  tick_within;
+  logic                  high_skew;
+
+  assign clear_words = (high_skew_words < skew_t'(CHUNK_WORDS)) ? '0
+      : high_skew_words - skew_t'(CHUNK_WORDS);
+
+  for (genvar l = 0; l < OTL_LANES; l++) begin : g_high_skew
+    assign lane_above[l]  = skew[l] > high_skew_words;
+    assign lane_within[l] = skew[l] <= clear_words;
+  end
+
+  assign tick_above  = period_above || any_above;
+  assign tick_within = period_within && all_within;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_above     <= 1'b0;
+      all_within    <= 1'b1;
+      period_above  <= 1'b0;
+      period_within <= 1'b1;
+      high_skew     <= 1'b0;
+    end else begin
+      any_above  <= |lane_above;
+      all_within <= &lane_within;
+
+      // Restarted at each tick and while not aligned
+      if (period_tick || !aligned) begin
+        period_above  <= 1'b0;
+        period_within <= 1'b1;
+      end else begin
+        period_above  <= tick_above;
+        period_within <= tick_within;
+      end
+
+      if (!aligned_next) begin
+        high_skew <= 1'b0;
+      end else if (period_tick && aligned) begin
+        if (tick_above) begin
+          high_skew <= 1'b1;
+        end else if (tick_within) begin
+          high_skew <= 1'b0;
+        end
+      end
     end
   end
 
@@ -714,6 +769,60 @@ module bdo_otl_rx_deskew
 
   a_no_unknown :
   assert property (!$isunknown({chunk_taken, otu_rx.valid, otu_rx.sof, block_status, skew}));
+
+  // High skew, against the skews of every aligned cycle from the previous tick
+  // to the cycle before the tick
+  logic skew_above;
+  logic skew_within;
+  logic window_above;
+  logic window_within;
+  logic window_between;
+
+  always_comb begin
+    skew_above  = 1'b0;
+    skew_within = 1'b1;
+    for (int l = 0; l < OTL_LANES; l++) begin
+      skew_above = skew_above || skew[l] > high_skew_words;
+      if (high_skew_words >= skew_t'(CHUNK_WORDS)) begin
+        skew_within = skew_within && skew[l] + skew_t'(CHUNK_WORDS) <= high_skew_words;
+      end else begin
+        skew_within = skew_within && skew[l] == '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_above  <= 1'b0;
+      window_within <= 1'b1;
+    end else if (period_tick || !aligned) begin
+      window_above  <= skew_above;
+      window_within <= skew_within;
+    end else begin
+      window_above  <= window_above || skew_above;
+      window_within <= window_within && skew_within;
+    end
+  end
+
+  assign window_between = !window_above && !window_within;
+
+  a_skew_only_aligned :
+  assert property (!aligned |-> skew == '0);
+
+  a_high_skew_aligned :
+  assert property (high_skew |-> aligned);
+
+  a_high_skew_after_tick :
+  assert property (!period_tick ##1 aligned |-> $stable(high_skew));
+
+  a_high_skew_declared :
+  assert property (period_tick && aligned && window_above ##1 aligned |-> high_skew);
+
+  a_high_skew_cleared :
+  assert property (period_tick && window_within |=> !high_skew);
+
+  a_high_skew_held :
+  assert property (period_tick && aligned && window_between ##1 aligned |-> $stable(high_skew));
 `endif
 
 endmodule

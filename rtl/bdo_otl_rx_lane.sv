@@ -400,34 +400,35 @@ module bdo_otl_rx_lane
   // Previous lane frame, kept as the values the next one must carry
   llm_t llm_expected;
   logic llm_expected_valid;  // the previous LLM was below 240
-  lane_t previous_lane;
   logic [7:0] mfas_expected;
   logic marker_read;
   logic marker_counted;
+  logic llm_in_sequence;  // the LLM is the previous one plus 20
   logic llm_error;
   logic mfas_error;
 
   assign marker_read = marker && (marker_kind != MARKER_NONE);
   assign marker_counted = marker && (marker_kind == MARKER_COUNTED);
-  assign llm_error = (marker_counted && !(llm_expected_valid && llm_received == llm_expected))
-      || counted_stop;
+  assign llm_in_sequence = llm_expected_valid && llm_received == llm_expected;
+  assign llm_error = (marker_counted && !llm_in_sequence) || counted_stop;
   assign mfas_error = (marker_counted && mfas_received != mfas_expected) || counted_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llm_expected       <= '0;
       llm_expected_valid <= 1'b0;
-      previous_lane      <= '0;
       mfas_expected      <= '0;
     end else if (marker_read) begin
       llm_expected       <= llm_after(llm_received);
       llm_expected_valid <= llm_numbered;
-      previous_lane      <= llm_lane;
       mfas_expected      <= mfas_received + LLM_STEP;
     end
   end
 
   // LANE NUMBER RECOVERY
+  // A number is accepted only from an LLM without error against the previous
+  // lane frame, not just one of the same number, so that a two-bit error that
+  // keeps the number cannot load the flywheel 20 off.
   logic       recovered;
   logic       recovered_next;
   lane_t      accepted;
@@ -435,14 +436,13 @@ module bdo_otl_rx_lane
   bad_count_t bad_number_next;
   logic       accept;
   logic       number_event;
-  logic       number_match;
+  logic       flywheel_match;
   llm_t       flywheel;
 
   assign accept = marker && (marker_kind == MARKER_CONFIRMING || marker_kind == MARKER_COUNTED)
-      && !recovered && align_state == ALIGN_IN_FRAME && llm_numbered && llm_expected_valid
-      && llm_lane == previous_lane;
+      && !recovered && align_state == ALIGN_IN_FRAME && llm_numbered && llm_in_sequence;
   assign number_event = marker_counted || counted_stop;
-  assign number_match = marker_counted && llm_numbered && llm_lane == accepted;
+  assign flywheel_match = marker_counted && llm_received == flywheel;
 
   always_comb begin
     recovered_next  = recovered;
@@ -454,7 +454,7 @@ module bdo_otl_rx_lane
       recovered_next  = accept;
       bad_number_next = '0;
     end else if (number_event) begin
-      if (number_match) begin
+      if (flywheel_match) begin
         bad_number_next = '0;
       end else if (bad_number == bad_count_t'(BAD_LANE_FRAMES - 1)) begin
         recovered_next  = 1'b0;
@@ -465,8 +465,8 @@ module bdo_otl_rx_lane
     end
   end
 
-  // The flywheel is the frame tag of the word in s2. It takes the LLM of the
-  // accepting lane frame, whose MFAS word is in s2 at that moment.
+  // The flywheel is the frame tag of the word in s2, so at an MFAS word it holds
+  // the LLM due in that lane frame. It takes the LLM of the accepting lane frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recovered  <= 1'b0;
@@ -674,6 +674,55 @@ module bdo_otl_rx_lane
 
   a_recovered_in_frame :
   assert property (recovered |-> align_state == ALIGN_IN_FRAME);
+
+  // Acceptance is checked against the last LLM read, kept here apart from the
+  // expected LLM of the error check
+  llm_t previous_llm;
+  logic previous_numbered;
+  llm_t previous_due;
+  logic accept_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_llm      <= '0;
+      previous_numbered <= 1'b0;
+    end else if (marker_read) begin
+      previous_llm      <= llm_received;
+      previous_numbered <= llm_numbered;
+    end
+  end
+
+  assign previous_due = llm_after(previous_llm);
+  assign accept_allowed = marker && llm_numbered && previous_numbered && llm_received == previous_due;
+
+  a_accept_in_sequence :
+  assert property (!recovered ##1 recovered |-> $past(accept_allowed));
+
+  // The flywheel takes the accepted LLM and the bad lane frame count starts at zero
+  a_accept_loads :
+  assert property (accept |=> recovered && bad_number == '0 && flywheel == $past(llm_received));
+
+  a_accept_number :
+  assert property (accept |=> accepted == $past(llm_lane));
+
+  // In IR each counted lane frame is held against the flywheel
+  logic       flywheel_miss;
+  bad_count_t bad_number_up;
+  llm_t       flywheel_up;
+
+  assign flywheel_miss = marker_counted && llm_received != flywheel;
+  assign bad_number_up = bad_number + 1'b1;
+  assign flywheel_up   = (flywheel == LLM_LAST) ? '0 : flywheel + 1'b1;
+
+  a_flywheel_miss_counted :
+  assert property (recovered && flywheel_miss |=> bad_number == $past(bad_number_up) || !recovered);
+
+  a_flywheel_hit_restarts :
+  assert property (recovered && marker_counted && !flywheel_miss |=> recovered && bad_number == '0);
+
+  // In IR the flywheel only steps, so no received LLM moves the words
+  a_flywheel_free_running :
+  assert property (recovered |=> $past(flywheel) == flywheel || $past(flywheel_up) == flywheel);
 
   a_marker_kind_pending :
   assert property (marker_kind == MARKER_CANDIDATE |-> align_state != ALIGN_IN_FRAME);
