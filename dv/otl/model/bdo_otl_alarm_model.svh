@@ -539,6 +539,13 @@ class bdo_otl_alarm_model;
     return (llm >= 0 && llm < int'(LLM_COUNT)) ? llm % OTL_LANES : -1;
   endfunction
 
+  // The previous LLM plus 20, both below 240
+  function bit llm_in_sequence(input int previous, input int llm);
+    if (previous < 0 || previous >= int'(LLM_COUNT)) return 0;
+    if (llm < 0 || llm >= int'(LLM_COUNT)) return 0;
+    return llm == (previous + OTL_LANES) % int'(LLM_COUNT);
+  endfunction
+
   // LANE FRAMES
   function void confirm(input int p);
     longint start = frame_start[p];
@@ -557,10 +564,10 @@ class bdo_otl_alarm_model;
     frame_start[p]   = start + LANE_FRAME_BITS;
   endfunction
 
-  // In OOR, a lane number equal to the previous lane frame's is accepted
+  // In OOR, a lane frame whose LLM follows the previous one accepts its number
   function void recover_number(input int p, input int llm, input longint start);
     int number = number_of(llm);
-    if (!oor[p] || number < 0 || number != number_of(previous_llm[p])) return;
+    if (!oor[p] || !llm_in_sequence(previous_llm[p], llm)) return;
     oor[p] = 0;
     accepted[p] = number;
     mismatch_run[p] = 0;
@@ -589,9 +596,7 @@ class bdo_otl_alarm_model;
     llm = llm_at(p, start);
     mfas = mfas_at(p, start);
     fas_error = !check_ok(p, start);
-    llm_error = llm >= int'(LLM_COUNT) || previous_llm[p] < 0 ||
-                previous_llm[p] >= int'(LLM_COUNT) ||
-                llm != (previous_llm[p] + OTL_LANES) % int'(LLM_COUNT);
+    llm_error = !llm_in_sequence(previous_llm[p], llm);
     mfas_error = previous_mfas[p] < 0 || mfas != (previous_mfas[p] + OTL_LANES) % 256;
     counted_frames[p]++;
     counted_frame(p, fas_error, llm_error, mfas_error, llm != flywheel_llm(p, start), 0);
