@@ -76,15 +76,44 @@ class alarm_llm_off extends alarm_base;
     watchdog_cycles = 800_000;
   endfunction
 
+  // Every position OOR, LOR and OOLLM, the block OOL and LOL, no duplicate
+  function bit none_accepted();
+    for (int p = 0; p < OTL_LANES; p++)
+    if (!model.lane_alarm(ALARM_OOR, p) || !model.lane_alarm(ALARM_LOR, p) ||
+        !model.lane_alarm(ALARM_OOLLM, p))
+      return 0;
+    return model.lol() && !model.block_aligned() && !model.duplicate &&
+        model.lane_alarm(ALARM_OOL, ALARM_BLOCK) && !model.map_valid;
+  endfunction
+
   virtual task body();
+    longint limit;
+    longint words;
+    longint gains;
     env.far_end.random_map();
     short_integration();
     wait_model_aligned(6);
+
+    // No LLM follows the one before, so every number is withdrawn and none accepted
     env.far_end.llm_insert = 0;
-    wait_lane_frames(14);
-    expect_model(model.lol() && model.duplicate, "LOL with every lane on number 0");
+    limit = env.cycle + 16 * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    while (!none_accepted()) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("stimulus check: a position still in recovery or LOR clear");
+    end
+    wait_settled();
+    words = env.rx_sb.words_checked;
+    gains = env.rx_sb.alignment_gains;
+    for (int i = 0; i < 6; i++) begin
+      wait_lane_frames(1);
+      expect_model(none_accepted(), "no number accepted while the LLM is off");
+    end
+    if (env.rx_sb.words_checked != words || env.rx_sb.alignment_gains != gains)
+      env.fail($sformatf("the block aligned %0d times and gave %0d words with the LLM off",
+                         env.rx_sb.alignment_gains - gains, env.rx_sb.words_checked - words));
     strobe_and_check();
     check_status_registers();
+
     env.far_end.llm_insert = 1;
     wait_model_aligned(16);
     env.wait_frames(2 * short_periods);

@@ -40,7 +40,7 @@ class rx_impairments extends rx_base;
       end
       default: begin
         env.far_end.llm_insert = 0;
-        never_aligned();
+        never_accepted();
       end
     endcase
   endtask
@@ -108,13 +108,62 @@ class rx_impairments extends rx_base;
       env.wait_cycles(1);
       if (env.cycle > limit) env.fail("no duplicate lane number with every position accepted");
     end
-    if (env.far_end.llm_insert) check_lane_numbers();
-    else
-      for (int s = 0; s < OTL_LANES; s++)
-        if (vif.lane_status[s].oor || vif.lane_status[s].number != 0)
-          env.fail($sformatf("position %0d has not accepted lane number 0", s));
+    check_lane_numbers();
     check_never_aligned(60);
     if (!vif.block_status.ool) env.fail("OOL is not held");
     if (!vif.duplicate) env.fail("no duplicate lane number is seen");
   endtask
+
+  // Without the LLM no lane frame follows the one before, so no position
+  // accepts a number. OOLLM gives LOL, and no word ever leaves.
+  task never_accepted();
+    longint limit;
+    longint words;
+    longint gains;
+    restart(4);
+    env.set_integration(short_periods);
+    words = env.rx_sb.words_checked;
+    gains = env.rx_sb.alignment_gains;
+    wait_lanes_in_frame(90);
+    limit = env.cycle + longint'(BAD_LANE_FRAMES + 3) * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    while (1) begin
+      bit all = 1;
+      for (int s = 0; s < OTL_LANES; s++) if (!vif.lane_status[s].oollm) all = 0;
+      if (all) break;
+      check_unaccepted();
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("a position is not OOLLM with the LLM off");
+    end
+
+    // LOL follows OOLLM by a cycle, then everything holds for 60 frames
+    env.wait_cycles(2);
+    fork
+      check_never_aligned(60);
+      repeat (60 * FRAME_PERIOD_DEFAULT) begin
+        check_unaccepted();
+        for (int s = 0; s < OTL_LANES; s++)
+          if (vif.lane_status[s].oof || !vif.lane_status[s].oollm)
+            env.fail($sformatf("position %0d: OOF %0d OOLLM %0d, expected IF and OOLLM", s,
+                               vif.lane_status[s].oof, vif.lane_status[s].oollm));
+        if (!vif.block_status.lol) env.fail("LOL is not held");
+        env.wait_cycles(1);
+      end
+    join
+    for (int s = 0; s < OTL_LANES; s++)
+      if (!vif.lane_status[s].lor) env.fail($sformatf("position %0d has no LOR", s));
+    if (env.rx_sb.words_checked != words || env.rx_sb.alignment_gains != gains)
+      env.fail($sformatf("the block aligned %0d times and gave %0d words since the reset",
+                         env.rx_sb.alignment_gains - gains, env.rx_sb.words_checked - words));
+  endtask
+
+  // Every position OOR, the block OOL, no duplicate and no map
+  function void check_unaccepted();
+    for (int s = 0; s < OTL_LANES; s++)
+      if (!vif.lane_status[s].oor)
+        env.fail($sformatf("position %0d accepted lane number %0d", s, vif.lane_status[s].number));
+    if (!vif.block_status.ool) env.fail("OOL is not held");
+    if (vif.duplicate || vif.map_valid)
+      env.fail($sformatf("duplicate %0d map valid %0d with no number accepted", vif.duplicate,
+                         vif.map_valid));
+  endfunction
 endclass
