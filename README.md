@@ -87,21 +87,27 @@ Features:
   lane FAS search at all 16 bit offsets with confirmation one lane frame
   later, lane FAS, LLM and MFAS errors, and the OTLk.n alarms OOF, LOF, OOR,
   LOR, OOLLM and OOMFAS per receive position. A stopped physical lane counts
-  as lane frames with everything wrong. Lane numbers are accepted from the
-  LLM, and an LLM flywheel tags every lane word with its block index.
+  as lane frames with everything wrong. A lane number is accepted from two
+  LLMs in sequence, and an LLM flywheel tags every lane word with its block
+  index. Lane frames whose LLM differs from the flywheel withdraw the number,
+  so a lane that lost whole lane frames, or accepted a wrong LLM, finds its
+  place again within a stated bound.
 - Reorder and deskew: any logical lane at any position and bit offset, a
   20 x 20 crossbar, chunks of 8 bytes in ten register-file banks, 128 lane
   bytes of usable skew with 32 lane bytes of gap difference between physical
   lanes, a start rule that releases no word of a frame it cannot finish, OOL,
-  LOL, per-lane skew and high skew, in-order words with `sof` and OA2
-  restored or the LLM passed.
+  LOL, per-lane skew, high skew decided once per frame period on the skews
+  of the whole period with one chunk of hysteresis, in-order words with `sof`
+  and OA2 restored or the LLM passed.
 - Transmit: the slot passed on to the FEC encoder, the word taken back a
   configured latency later with missing, unexpected and misplaced-`sof`
-  errors, LLM insertion, striping over the 20 lanes in two block rows of
+  errors, a new latency taken in traffic at the slot of a frame's word 0 as
+  the framer takes its client latency, LLM insertion, striping over the 20 lanes in two block rows of
   buffer, and lockstep bit multiplexing onto four physical lanes.
 - APB4 registers with per-position status, skew and latched error counters
   (two 64x20 RAM macros), sticky bits and masks for every alarm, one
-  interrupt, and a C header (`include/bdo_otl_regs.h`).
+  interrupt, a frame period that refuses 0, and a C header
+  (`include/bdo_otl_regs.h`).
 
 ## Documents
 
@@ -295,19 +301,24 @@ OTL4.4 block:
   transmitter units, about 70,000 of the cells, have not. The unit budgets of 500 ps in and out do not add up to the clock
   period, so a path from one unit into the next is timed whole only before
   placement, and the top's wiring and reset synchronizer are not laid out.
-- A new `TX_LATENCY` is taken only in a cycle with no word in flight, as the
-  framer's client latency was before its fix, so it waits for the slots to
-  stop. The latency is the sum of the framer's transmit latency and the FEC
-  encoder's delay, which change together only with the line stopped.
-- `LANE_SKEW` moves in steps of four lane words (one chunk), so high skew can
-  rise up to four lane words before the skew seen at the ports passes the
-  threshold. The testbenches compare the skew only to that step. High skew
-  has no hysteresis, so a skew within one step of the threshold declares and
-  clears it again and again as the gaps move (up to 3,210 times in one
-  `otl/rx_ppm_*` test).
-- `FRAME_CTRL` accepts a period of 0, which `doc/interface.rst` forbids. The
-  lane timer then ticks every 1,024 cycles but takes a lane as stopped only
-  after 32,768 idle cycles instead of 20 periods.
+- A lower `TX_LATENCY` taken in traffic drops up to the old minus the new
+  latency of slots with their lane words, as the framer drops their words, so
+  every logical lane slips at the far end, which is out of alignment for
+  about seven lane frames (about 65,000 cycles). A lossless decrease, one step
+  at each idle slot cycle, would need the framer to step in the same way.
+  Stopping the slots for the old latency before the write avoids the loss.
+- The framer and this block take a new latency at the same slot only under
+  the conditions that `doc/interface.rst` gives (both writes decoded between
+  the same two word-0 slots, and no slot gap of at least the framer's old
+  client latency before word 0). A common take strobe would need a port on
+  the framer, which is kept as released. The mismatched cases are not
+  tested, and the block has no register that reads the latency in use.
+- `LANE_SKEW` moves in steps of four lane words (one chunk), and a lane's
+  reading swings by one chunk with the deskew's write rotation. High skew is
+  decided on the readings of a whole frame period, so a lane whose true skew
+  is within one chunk below `HIGH_SKEW` can keep it declared, and a
+  `HIGH_SKEW` below 4 declares it on any link. The testbenches compare the
+  skew only to that step.
 - The deskew's receive latency share of 24 cycles is argued in the
   specification and seen in simulation (at most 22), not proved. The 110-word
   overflow point once aligned was measured with shared and back-to-back gaps
