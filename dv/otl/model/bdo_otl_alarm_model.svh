@@ -138,6 +138,23 @@ typedef enum int {
   ALIGN_DONE    = 2
 } align_stage_e;
 
+// HIGH SKEW TIMING
+// A chunk is noted with the cycle in which its last lane word was at lane_rx.
+// The design's skews at its tick count the chunks written in a group slot up
+// to some cycle, which is one of the samples below from the model's tick.
+typedef struct {
+  longint cycle;
+  longint chunk;  // block word index of the first word
+} skew_chunk_t;
+
+localparam int SKEW_PHASES = 4;  // write-slot phase against the model's cycles
+localparam int SKEW_SAMPLE_FIRST = -20;
+localparam int SKEW_SAMPLE_LAST = 2;
+localparam int SKEW_SAMPLES = SKEW_SAMPLE_LAST - SKEW_SAMPLE_FIRST + 1;
+localparam longint SKEW_HISTORY_CYCLES = 64;
+localparam longint SKEW_STATUS_CYCLES = 4;  // design tick to the status bit
+localparam longint SKEW_DECIDE_CYCLES = 9;  // model tick to the model's decision
+
 class bdo_otl_alarm_model;
 
   // CONFIGURATION, as programmed
@@ -223,6 +240,27 @@ class bdo_otl_alarm_model;
   bit lol_cause_event;
   longint tick_due;
 
+  // HIGH SKEW
+  skew_chunk_t chunk_log[OTL_LANES][$];
+  bit skew_live[SKEW_PHASES][SKEW_SAMPLES];  // timings the design has not ruled out
+  bit skew_outcome[SKEW_PHASES][SKEW_SAMPLES][2];  // of the open tick, per timing
+  bit skew_unaligned;  // the open tick may have found the design out of alignment
+  bit high_skew_value;  // as the design shows it, once no edge is open
+  bdo_otl_alarm_edge high_skew_open;
+  bit high_skew_open_tick;
+  bit aligned_before[2];
+  bit loss_due;  // a view left alignment and the clear is not given yet
+  longint loss_cycle;
+  longint skew_tick;
+  int unsigned threshold_now;
+  int unsigned threshold_before;
+  longint threshold_changed;
+  int high_skew_ticks;  // ticks decided while aligned
+  int high_skew_unsure;  // of them, with both outcomes possible
+  int high_skew_certain;  // edges the design must show
+  int high_skew_optional;
+  int high_skew_taken;  // optional edges the design showed
+
   // SIGNAL VIEWS
   bit early_view[ALARM_SLOTS];
   bit late_view[ALARM_SLOTS];
@@ -296,6 +334,7 @@ class bdo_otl_alarm_model;
     lol_late = '{default: 0};
     ool_late_level = '{value: 1, previous: 1, changed: 0};
     tick_due = -1;
+    reset_high_skew();
     period_count = 0;
     second_events = 0;
     started = 0;
@@ -848,10 +887,7 @@ class bdo_otl_alarm_model;
     for (int view = 0; view < 2; view++) restart_if_passed(view);
 
     update_lol(now - early_cycles, now + late_cycles);
-    set_early(ALARM_HIGH_SKEW, ALARM_BLOCK, aligned[0] && lead > longint'(high_skew_words),
-              now - early_cycles);
-    set_late(ALARM_HIGH_SKEW, ALARM_BLOCK, aligned[1] && lead > longint'(high_skew_words),
-             now + late_cycles);
+    update_high_skew();
   endfunction
 
   function void start_alignment(input int view, input longint from);
@@ -883,9 +919,11 @@ class bdo_otl_alarm_model;
     word = (longint'(anchor_llm[p]) * FRAME_ROW_WORDS + index) % BLOCK_WORD_COUNT;
     written[lane] = word;
     if (index % CHUNK_WORDS == 0) chunk_first_cycle[lane] = now;
-    if (index % CHUNK_WORDS == CHUNK_WORDS - 1 && chunk_first_cycle[lane] >= 0)
+    if (index % CHUNK_WORDS == CHUNK_WORDS - 1 && chunk_first_cycle[lane] >= 0) begin
+      note_chunk(lane, word - (CHUNK_WORDS - 1));
       for (int view = 0; view < 2; view++)
       chunk_written(view, lane, word - (CHUNK_WORDS - 1), chunk_first_cycle[lane]);
+    end
   endfunction
 
   // The early view takes every chunk finished from its start, the late view
@@ -963,6 +1001,195 @@ class bdo_otl_alarm_model;
       if (least < 0 || word_distance(written[l], least) < 0) least = written[l];
     end
     return word_distance(written[lane], least);
+  endfunction
+
+  // HIGH SKEW
+  // The status changes only at a period tick while aligned, with a band of
+  // one chunk between the set and the clear, and clears when the block leaves
+  // alignment. The design decides from its own skews, which follow the chunk
+  // writes. Each chunk is written in its group's slot, so the skews depend on
+  // the slot phase and on the delay from lane_rx to the sampled skews, and the
+  // spec gives neither. Every phase and every sample in the range is kept as a
+  // timing. A tick on which the timings disagree gives an optional edge, and
+  // the timings that disagree with what the design then shows are dropped, so
+  // after a few such ticks the model predicts with the design's own timing.
+  // The status bit may change from the earliest design tick the checker
+  // allows to a few register stages after the latest, because the rule fixes
+  // the tick and not the stages behind it.
+
+  function void reset_high_skew();
+    for (int l = 0; l < OTL_LANES; l++) chunk_log[l].delete();
+    foreach (skew_live[phase, sample]) skew_live[phase][sample] = 1;
+    skew_unaligned = 0;
+    high_skew_value = 0;
+    high_skew_open = null;
+    high_skew_open_tick = 0;
+    aligned_before = '{0, 0};
+    loss_due = 0;
+    loss_cycle = 0;
+    skew_tick = -1;
+    threshold_now = high_skew_words;
+    threshold_before = high_skew_words;
+    threshold_changed = -1000000;
+    high_skew_ticks = 0;
+    high_skew_unsure = 0;
+    high_skew_certain = 0;
+    high_skew_optional = 0;
+    high_skew_taken = 0;
+  endfunction
+
+  function void note_chunk(input int lane, input longint chunk);
+    if (chunk < 0) chunk += BLOCK_WORD_COUNT;
+    chunk_log[lane].push_back('{cycle: now, chunk: chunk});
+    while (chunk_log[lane].size() > 1 && chunk_log[lane][1].cycle < now - SKEW_HISTORY_CYCLES)
+      void'(chunk_log[lane].pop_front());
+  endfunction
+
+  // First cycle from `cycle` on in which the group of `lane` owns the write ports
+  function longint slot_cycle(input longint cycle, input int lane, input int phase);
+    longint wait_cycles = (longint'(lane / PHY_POSITIONS + phase) - cycle) % SKEW_PHASES;
+    if (wait_cycles < 0) wait_cycles += SKEW_PHASES;
+    return cycle + wait_cycles;
+  endfunction
+
+  // Largest lane skew in lane words when the chunks written in slots up to
+  // `last_slot` are counted, -1 when a lane has none
+  function longint sampled_skew(input int phase, input longint last_slot);
+    longint reference = -1;
+    longint least = 0;
+    longint most = 0;
+    for (int l = 0; l < OTL_LANES; l++) begin
+      longint chunk = -1;
+      longint distance;
+      for (int i = chunk_log[l].size() - 1; i >= 0; i--)
+      if (slot_cycle(chunk_log[l][i].cycle, l, phase) <= last_slot) begin
+        chunk = chunk_log[l][i].chunk;
+        break;
+      end
+      if (chunk < 0) return -1;
+      if (reference < 0) reference = chunk;
+      distance = word_distance(chunk, reference);
+      if (distance < least) least = distance;
+      if (distance > most) most = distance;
+    end
+    return most - least;
+  endfunction
+
+  // Below a threshold of one chunk only a zero skew clears
+  function bit skew_decision(input bit value, input longint skew, input int unsigned threshold);
+    longint clear_limit = threshold >= CHUNK_WORDS ? longint'(threshold) - CHUNK_WORDS : 0;
+    if (skew > longint'(threshold)) return 1;
+    if (skew <= clear_limit) return 0;
+    return value;
+  endfunction
+
+  function void high_skew_edge(input bit value, input longint lo, input longint hi,
+                               input bit optional, input bit from_tick);
+    int slot = slot_of(ALARM_HIGH_SKEW, ALARM_BLOCK);
+    bdo_otl_alarm_edge item = new();
+    item.sig = ALARM_HIGH_SKEW;
+    item.lane = ALARM_BLOCK;
+    item.value = value;
+    item.cycle = now;
+    item.lo = lo;
+    item.hi = hi;
+    item.hi_known = 1;
+    item.optional = optional;
+    edges.push_back(item);
+    high_skew_open = item;
+    high_skew_open_tick = from_tick;
+    early_view[slot] = value;
+    late_view[slot] = high_skew_value;
+    if (optional) high_skew_optional++;
+    else high_skew_certain++;
+  endfunction
+
+  // The open edge is settled once the design has shown it or its window has passed
+  function void settle_high_skew();
+    int slot = slot_of(ALARM_HIGH_SKEW, ALARM_BLOCK);
+    bit taken;
+    if (high_skew_open == null) return;
+    taken = high_skew_open.seen >= 0;
+    if (!taken && now <= high_skew_open.hi) return;
+    if (taken) high_skew_value = high_skew_open.value;
+    if (taken && high_skew_open.optional) high_skew_taken++;
+    if (high_skew_open_tick && high_skew_open.optional && !(skew_unaligned && !high_skew_value))
+      foreach (skew_live[phase, sample])
+      if (!skew_outcome[phase][sample][high_skew_value]) skew_live[phase][sample] = 0;
+    early_view[slot] = high_skew_value;
+    late_view[slot] = high_skew_value;
+    high_skew_open = null;
+  endfunction
+
+  function void update_high_skew();
+    if (high_skew_words != threshold_now) begin
+      threshold_before = threshold_now;
+      threshold_now = high_skew_words;
+      threshold_changed = now;
+    end
+    if (!map_valid) for (int l = 0; l < OTL_LANES; l++) chunk_log[l].delete();
+    for (int view = 0; view < 2; view++) begin
+      if (aligned_before[view] && !aligned[view]) begin
+        if (!loss_due) loss_cycle = now;
+        loss_due = 1;
+      end
+      aligned_before[view] = aligned[view];
+    end
+
+    // The decision waits until a threshold written up to the latest design tick is known
+    settle_high_skew();
+    if (period_count == 0) skew_tick = now;
+    if (skew_tick >= 0 && now == skew_tick + SKEW_DECIDE_CYCLES) high_skew_tick(skew_tick);
+
+    // Leaving alignment clears, optional while the other view is still aligned
+    if (high_skew_open != null && !high_skew_open_tick && high_skew_open.optional &&
+        !aligned[0] && !aligned[1]) begin
+      high_skew_open.optional = 0;
+      high_skew_open.hi = now + late_cycles;
+      high_skew_optional--;
+      high_skew_certain++;
+    end
+    if (loss_due && high_skew_open == null) begin
+      loss_due = 0;
+      if (high_skew_value)
+        high_skew_edge(0, loss_cycle - early_cycles, now + late_cycles, aligned[0] || aligned[1], 0);
+    end
+  endfunction
+
+  // A threshold written close to the tick may be the old or the new one for the design
+  function void high_skew_tick(input longint origin);
+    bit possible[2] = '{0, 0};
+    int unsigned thresholds[$];
+    longint since = aligned_cycle[0] > aligned_cycle[1] ? aligned_cycle[0] : aligned_cycle[1];
+    if (!aligned[0] && !aligned[1]) return;
+    if (high_skew_open != null) return;
+    high_skew_ticks++;
+    thresholds.push_back(threshold_now);
+    if (threshold_changed >= origin - SKEW_DECIDE_CYCLES) thresholds.push_back(threshold_before);
+    skew_unaligned = !high_skew_value &&
+                     !(aligned[0] && aligned[1] && origin - since > late_cycles + tick_cycles);
+    if (skew_unaligned) possible[0] = 1;
+    foreach (skew_live[phase, sample]) begin
+      longint skew;
+      skew_outcome[phase][sample] = '{0, 0};
+      if (!skew_live[phase][sample]) continue;
+      skew = sampled_skew(phase, origin + SKEW_SAMPLE_FIRST + sample);
+      foreach (thresholds[i])
+      if (skew < 0) skew_outcome[phase][sample] = '{1, 1};
+      else skew_outcome[phase][sample][skew_decision(high_skew_value, skew, thresholds[i])] = 1;
+      possible[0] |= skew_outcome[phase][sample][0];
+      possible[1] |= skew_outcome[phase][sample][1];
+    end
+    if (possible[0] && possible[1]) high_skew_unsure++;
+    if (!possible[!high_skew_value]) return;
+    high_skew_edge(!high_skew_value, origin - tick_cycles,
+                   origin + tick_cycles + 1 + SKEW_STATUS_CYCLES, possible[high_skew_value], 1);
+  endfunction
+
+  function int skew_timings();
+    int count = 0;
+    foreach (skew_live[phase, sample]) count += skew_live[phase][sample];
+    return count;
   endfunction
 
   // QUERIES FOR THE TESTS

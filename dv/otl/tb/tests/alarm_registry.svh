@@ -10,6 +10,8 @@ import bdo_otl_pkg::*;
 `include "tests/alarm_regs.svh"
 `include "tests/alarm_irq.svh"
 `include "tests/alarm_reset.svh"
+`include "tests/alarm_skew_ticks.svh"
+`include "tests/alarm_frame_ctrl.svh"
 
 `define BDO_ALARM_TEST(CLASS) begin CLASS test = new(name, vif, cfg); return test; end
 
@@ -28,6 +30,8 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_regs": `BDO_ALARM_TEST(alarm_regs)
     "alarm_irq": `BDO_ALARM_TEST(alarm_irq)
     "alarm_reset": `BDO_ALARM_TEST(alarm_reset)
+    "alarm_skew_ticks", "alarm_skew_ticks_low": `BDO_ALARM_TEST(alarm_skew_ticks)
+    "alarm_frame_ctrl": `BDO_ALARM_TEST(alarm_frame_ctrl)
     default: return null;
   endcase
 endfunction
