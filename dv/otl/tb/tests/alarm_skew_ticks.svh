@@ -36,6 +36,7 @@ class alarm_skew_ticks extends alarm_base;
   // Edge counts at the last BLOCK_STICKY read, and mid-period reads of the status
   int             probe_base;
   int             model_base;
+  int             ticks_base;
   int             periods_checked;
   int             sticky_reads_set;
   int             status_reads[2];
@@ -62,24 +63,36 @@ class alarm_skew_ticks extends alarm_base;
     end
   endtask
 
-  // One period between two mid-period reads: the probe and BLOCK_STICKY
-  // against the model, and at most one edge for the one tick in between
+  // Writes and pauses go in the half period after a read, before the next tick
+  task wait_between_ticks();
+    longint limit = env.cycle + 2 * model.frame_period + 8;
+    while (model.period_count < model.frame_period / 4 ||
+           model.period_count > 3 * model.frame_period / 4) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("the model's period count stayed near its tick");
+    end
+  endtask
+
+  // The probe and BLOCK_STICKY against the model since the last read, and at
+  // most one edge for each tick in between
   task check_period();
     logic [31:0] value;
     int          seen;
     int          expected;
+    int          ticks;
     wait_mid_period();
     if (model.high_skew_open != null)
       env.fail("a high-skew edge of the model is still open at mid-period");
     status_reads[vif.block_status.high_skew]++;
     seen = probe.edges - probe_base;
     expected = model_edges() - model_base;
+    ticks = model.high_skew_ticks - ticks_base;
     if (seen != expected)
-      env.fail($sformatf("%0d HIGH_SKEW edges at the status probe in one period, the model %0d",
+      env.fail($sformatf("%0d HIGH_SKEW edges at the status probe since the last read, the model %0d",
                          seen, expected));
-    if (seen > 1)
-      env.fail($sformatf("%0d HIGH_SKEW edges between two mid-period reads, one tick between",
-                         seen));
+    if (seen > ticks)
+      env.fail($sformatf("%0d HIGH_SKEW edges between two mid-period reads, %0d ticks between",
+                         seen, ticks));
     read_reg(OTL_REG_BLOCK_STICKY, value);
     if (value[OTL_BLOCK_HIGH_SKEW] != (expected > 0))
       env.fail($sformatf("BLOCK_STICKY reads %08h after %0d HIGH_SKEW edges of the model",
@@ -90,6 +103,7 @@ class alarm_skew_ticks extends alarm_base;
     end
     probe_base = probe.edges;
     model_base = model_edges();
+    ticks_base = model.high_skew_ticks;
     periods_checked++;
     if (walk) begin
       for (int p = 0; p < PHY_LANES; p++) env.far_end.pause(p);
@@ -110,7 +124,7 @@ class alarm_skew_ticks extends alarm_base;
   endtask
 
   task set_threshold(input int words);
-    wait_mid_period();
+    wait_between_ticks();
     set_high_skew(words);
   endtask
 
@@ -118,7 +132,7 @@ class alarm_skew_ticks extends alarm_base;
   task pause_lanes(input logic [PHY_LANES-1:0] lanes, input int words);
     real    rate = real'(FRAME_WORDS) / real'(FRAME_PERIOD_DEFAULT) * (1.0 + real'(ppm) * 1.0e-6);
     longint cycles = longint'(real'(words) / rate + 0.5);
-    wait_mid_period();
+    wait_between_ticks();
     for (int p = 0; p < PHY_LANES; p++) if (lanes[p]) env.far_end.pause(p);
     env.wait_cycles(cycles);
     for (int p = 0; p < PHY_LANES; p++) if (lanes[p]) env.far_end.resume(p);
@@ -155,6 +169,7 @@ class alarm_skew_ticks extends alarm_base;
     wait_mid_period();
     probe_base = probe.edges;
     model_base = model_edges();
+    ticks_base = model.high_skew_ticks;
     clear_block_sticky(32'(1) << OTL_BLOCK_HIGH_SKEW);
     if (low) low_body(own);
     else main_body(own);
