@@ -139,19 +139,17 @@ typedef enum int {
 } align_stage_e;
 
 // HIGH SKEW TIMING
-// A chunk is noted with the cycle in which its last lane word was at lane_rx.
-// The design's skews at its tick count the chunks written in a group slot up
-// to some cycle, which is one of the samples below from the model's tick.
-typedef struct {
-  longint cycle;
-  longint chunk;  // block word index of the first word
-} skew_chunk_t;
-
-localparam int SKEW_PHASES = 4;  // write-slot phase against the model's cycles
-localparam int SKEW_SAMPLE_FIRST = -20;
-localparam int SKEW_SAMPLE_LAST = 2;
-localparam int SKEW_SAMPLES = SKEW_SAMPLE_LAST - SKEW_SAMPLE_FIRST + 1;
-localparam longint SKEW_HISTORY_CYCLES = 64;
+// The design's skews follow the chunk writes, each in the slot of its lane
+// group. Neither the slot phase against the model's cycles nor the delay from
+// lane_rx to the design's compares is specified, so a tick is decided on
+// every phase and on every window of collected cycles in the ranges below.
+localparam int SKEW_PHASES = 4;
+localparam int SKEW_END_FIRST = -20;  // last collected reading against the model's tick
+localparam int SKEW_END_LAST = 2;
+localparam int SKEW_LENGTH_SLACK = 2;  // collected cycles against the period, either way
+localparam int SKEW_HISTORY = 2048;  // cycles of readings, above the longest period and margins
+localparam longint SKEW_THRESHOLD_BEFORE = 8;  // compare of a reading against the model's cycle
+localparam longint SKEW_THRESHOLD_AFTER = 28;
 localparam longint SKEW_STATUS_CYCLES = 4;  // design tick to the status bit
 localparam longint SKEW_DECIDE_CYCLES = 9;  // model tick to the model's decision
 
@@ -241,10 +239,14 @@ class bdo_otl_alarm_model;
   longint tick_due;
 
   // HIGH SKEW
-  skew_chunk_t chunk_log[OTL_LANES][$];
-  bit skew_live[SKEW_PHASES][SKEW_SAMPLES];  // timings the design has not ruled out
-  bit skew_outcome[SKEW_PHASES][SKEW_SAMPLES][2];  // of the open tick, per timing
-  bit skew_unaligned;  // the open tick may have found the design out of alignment
+  // Per slot phase: the chunk each lane has written, the chunk waiting for
+  // its slot, and the largest lane skew in lane words of every cycle
+  longint slot_written[SKEW_PHASES][OTL_LANES];
+  longint slot_held[SKEW_PHASES][OTL_LANES];
+  longint slot_due[SKEW_PHASES][OTL_LANES];  // -1 while none waits
+  int reading[SKEW_PHASES][SKEW_HISTORY];  // -1 while a lane has written none
+  int views_aligned[SKEW_HISTORY];
+  int unsigned threshold_at[SKEW_HISTORY];
   bit high_skew_value;  // as the design shows it, once no edge is open
   bdo_otl_alarm_edge high_skew_open;
   bit high_skew_open_tick;
@@ -252,9 +254,11 @@ class bdo_otl_alarm_model;
   bit loss_due;  // a view left alignment and the clear is not given yet
   longint loss_cycle;
   longint skew_tick;
-  int unsigned threshold_now;
-  int unsigned threshold_before;
-  longint threshold_changed;
+  longint skew_tick_before;
+  // Readings of the last decided period, in the cycles collected in every case
+  int period_most;  // largest of every phase
+  int period_least;  // smallest of every phase
+  int period_most_low;  // largest of the phase whose largest is lowest
   int high_skew_ticks;  // ticks decided while aligned
   int high_skew_unsure;  // of them, with both outcomes possible
   int high_skew_certain;  // edges the design must show
@@ -1004,23 +1008,32 @@ class bdo_otl_alarm_model;
   endfunction
 
   // HIGH SKEW
-  // The status changes only at a period tick while aligned, with a band of
-  // one chunk between the set and the clear, and clears when the block leaves
-  // alignment. The design decides from its own skews, which follow the chunk
-  // writes. Each chunk is written in its group's slot, so the skews depend on
-  // the slot phase and on the delay from lane_rx to the sampled skews, and the
-  // spec gives neither. Every phase and every sample in the range is kept as a
-  // timing. A tick on which the timings disagree gives an optional edge, and
-  // the timings that disagree with what the design then shows are dropped, so
-  // after a few such ticks the model predicts with the design's own timing.
+  // At a tick while aligned, high skew is set when some reading since the
+  // tick before was above HIGH_SKEW, cleared when every reading was at most
+  // one chunk below it (zero for a threshold below one chunk), and held
+  // otherwise. Cycles out of alignment are not collected, and leaving
+  // alignment clears at once. The readings are kept for every slot phase and
+  // the outcome is taken over every phase and window, so a tick whose cases
+  // disagree gives an optional edge. Such ticks are rare, because a reading
+  // swings through its chunk step many times a period in every phase. They
+  // come from readings near the window ends, compares near a threshold write
+  // and the odd reading of one chunk more that only some phases give.
   // The status bit may change from the earliest design tick the checker
-  // allows to a few register stages after the latest, because the rule fixes
-  // the tick and not the stages behind it.
+  // allows to a few register stages after the latest.
 
   function void reset_high_skew();
-    for (int l = 0; l < OTL_LANES; l++) chunk_log[l].delete();
-    foreach (skew_live[phase, sample]) skew_live[phase][sample] = 1;
-    skew_unaligned = 0;
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      for (int l = 0; l < OTL_LANES; l++) begin
+        slot_written[phase][l] = -1;
+        slot_held[phase][l] = -1;
+        slot_due[phase][l] = -1;
+      end
+      for (int i = 0; i < SKEW_HISTORY; i++) reading[phase][i] = -1;
+    end
+    for (int i = 0; i < SKEW_HISTORY; i++) begin
+      views_aligned[i] = 0;
+      threshold_at[i]  = high_skew_words;
+    end
     high_skew_value = 0;
     high_skew_open = null;
     high_skew_open_tick = 0;
@@ -1028,9 +1041,10 @@ class bdo_otl_alarm_model;
     loss_due = 0;
     loss_cycle = 0;
     skew_tick = -1;
-    threshold_now = high_skew_words;
-    threshold_before = high_skew_words;
-    threshold_changed = -1000000;
+    skew_tick_before = -1;
+    period_most = -1;
+    period_least = -1;
+    period_most_low = -1;
     high_skew_ticks = 0;
     high_skew_unsure = 0;
     high_skew_certain = 0;
@@ -1038,11 +1052,14 @@ class bdo_otl_alarm_model;
     high_skew_taken = 0;
   endfunction
 
+  // A chunk finished now waits for the slot of its group in every phase
   function void note_chunk(input int lane, input longint chunk);
     if (chunk < 0) chunk += BLOCK_WORD_COUNT;
-    chunk_log[lane].push_back('{cycle: now, chunk: chunk});
-    while (chunk_log[lane].size() > 1 && chunk_log[lane][1].cycle < now - SKEW_HISTORY_CYCLES)
-      void'(chunk_log[lane].pop_front());
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      if (slot_due[phase][lane] >= 0) slot_written[phase][lane] = slot_held[phase][lane];
+      slot_held[phase][lane] = chunk;
+      slot_due[phase][lane]  = slot_cycle(now, lane, phase);
+    end
   endfunction
 
   // First cycle from `cycle` on in which the group of `lane` owns the write ports
@@ -1052,35 +1069,49 @@ class bdo_otl_alarm_model;
     return cycle + wait_cycles;
   endfunction
 
-  // Largest lane skew in lane words when the chunks written in slots up to
-  // `last_slot` are counted, -1 when a lane has none
-  function longint sampled_skew(input int phase, input longint last_slot);
-    longint reference = -1;
-    longint least = 0;
-    longint most = 0;
-    for (int l = 0; l < OTL_LANES; l++) begin
-      longint chunk = -1;
-      longint distance;
-      for (int i = chunk_log[l].size() - 1; i >= 0; i--)
-      if (slot_cycle(chunk_log[l][i].cycle, l, phase) <= last_slot) begin
-        chunk = chunk_log[l][i].chunk;
-        break;
-      end
-      if (chunk < 0) return -1;
-      if (reference < 0) reference = chunk;
-      distance = word_distance(chunk, reference);
-      if (distance < least) least = distance;
-      if (distance > most) most = distance;
-    end
-    return most - least;
+  function int history_index(input longint cycle);
+    longint index = cycle % SKEW_HISTORY;
+    return int'(index < 0 ? index + SKEW_HISTORY : index);
   endfunction
 
-  // Below a threshold of one chunk only a zero skew clears
-  function bit skew_decision(input bit value, input longint skew, input int unsigned threshold);
-    longint clear_limit = threshold >= CHUNK_WORDS ? longint'(threshold) - CHUNK_WORDS : 0;
-    if (skew > longint'(threshold)) return 1;
-    if (skew <= clear_limit) return 0;
-    return value;
+  // Chunk writes due now, and the largest lane skew of this cycle in every phase
+  function void record_readings();
+    int index = history_index(now);
+    views_aligned[index] = int'(aligned[0]) + int'(aligned[1]);
+    threshold_at[index]  = high_skew_words;
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      longint least = 0;
+      longint most = 0;
+      bit known = map_valid;
+      for (int l = 0; l < OTL_LANES; l++) begin
+        if (!map_valid) begin
+          slot_written[phase][l] = -1;
+          slot_due[phase][l] = -1;
+        end
+        if (slot_due[phase][l] >= 0 && slot_due[phase][l] <= now) begin
+          slot_written[phase][l] = slot_held[phase][l];
+          slot_due[phase][l] = -1;
+        end
+        if (slot_written[phase][l] < 0) known = 0;
+      end
+      reading[phase][index] = -1;
+      if (!known) continue;
+      for (int l = 1; l < OTL_LANES; l++) begin
+        longint distance = word_distance(slot_written[phase][l], slot_written[phase][0]);
+        if (distance < least) least = distance;
+        if (distance > most) most = distance;
+      end
+      reading[phase][index] = int'(most - least);
+    end
+  endfunction
+
+  function int views_at(input longint cycle);
+    if (cycle < 0 || cycle <= now - SKEW_HISTORY) return 0;
+    return views_aligned[history_index(cycle)];
+  endfunction
+
+  function int unsigned clear_level(input int unsigned threshold);
+    return threshold >= CHUNK_WORDS ? threshold - CHUNK_WORDS : 0;
   endfunction
 
   function void high_skew_edge(input bit value, input longint lo, input longint hi,
@@ -1113,21 +1144,13 @@ class bdo_otl_alarm_model;
     if (!taken && now <= high_skew_open.hi) return;
     if (taken) high_skew_value = high_skew_open.value;
     if (taken && high_skew_open.optional) high_skew_taken++;
-    if (high_skew_open_tick && high_skew_open.optional && !(skew_unaligned && !high_skew_value))
-      foreach (skew_live[phase, sample])
-      if (!skew_outcome[phase][sample][high_skew_value]) skew_live[phase][sample] = 0;
     early_view[slot] = high_skew_value;
-    late_view[slot] = high_skew_value;
-    high_skew_open = null;
+    late_view[slot]  = high_skew_value;
+    high_skew_open   = null;
   endfunction
 
   function void update_high_skew();
-    if (high_skew_words != threshold_now) begin
-      threshold_before = threshold_now;
-      threshold_now = high_skew_words;
-      threshold_changed = now;
-    end
-    if (!map_valid) for (int l = 0; l < OTL_LANES; l++) chunk_log[l].delete();
+    record_readings();
     for (int view = 0; view < 2; view++) begin
       if (aligned_before[view] && !aligned[view]) begin
         if (!loss_due) loss_cycle = now;
@@ -1138,8 +1161,12 @@ class bdo_otl_alarm_model;
 
     // The decision waits until a threshold written up to the latest design tick is known
     settle_high_skew();
-    if (period_count == 0) skew_tick = now;
-    if (skew_tick >= 0 && now == skew_tick + SKEW_DECIDE_CYCLES) high_skew_tick(skew_tick);
+    if (period_count == 0) begin
+      skew_tick_before = skew_tick >= 0 ? skew_tick : now - frame_period;
+      skew_tick = now;
+    end
+    if (skew_tick >= 0 && now == skew_tick + SKEW_DECIDE_CYCLES)
+      high_skew_tick(skew_tick, skew_tick_before);
 
     // Leaving alignment clears, optional while the other view is still aligned
     if (high_skew_open != null && !high_skew_open_tick && high_skew_open.optional &&
@@ -1152,44 +1179,128 @@ class bdo_otl_alarm_model;
     if (loss_due && high_skew_open == null) begin
       loss_due = 0;
       if (high_skew_value)
-        high_skew_edge(0, loss_cycle - early_cycles, now + late_cycles, aligned[0] || aligned[1], 0);
+        high_skew_edge(0, loss_cycle - early_cycles, now + late_cycles, aligned[0] || aligned[1],
+                       0);
     end
   endfunction
 
-  // A threshold written close to the tick may be the old or the new one for the design
-  function void high_skew_tick(input longint origin);
+  // Decision of the tick at `origin` on the cycles since the tick at `previous`
+  function void high_skew_tick(input longint origin, input longint previous);
+    longint first = previous + SKEW_END_FIRST + 1 - SKEW_LENGTH_SLACK;
+    longint last = origin + SKEW_END_LAST;
+    longint margin = late_cycles + tick_cycles;
+    longint threshold_last = now;
+    int count = int'(last - first + 1);
+    int both_before[];  // cycles aligned in both views, and in either, before each cycle
+    int either_before[];
+    longint span_first = first - margin;
+    longint span_last = last + margin > now ? now : last + margin;
+    bit counted_certain[];
+    bit counted_possible[];
+    int unsigned threshold_high[];
+    int unsigned threshold_low[];
+    bit fixed_threshold = 1;
     bit possible[2] = '{0, 0};
-    int unsigned thresholds[$];
     longint since = aligned_cycle[0] > aligned_cycle[1] ? aligned_cycle[0] : aligned_cycle[1];
     if (!aligned[0] && !aligned[1]) return;
     if (high_skew_open != null) return;
     high_skew_ticks++;
-    thresholds.push_back(threshold_now);
-    if (threshold_changed >= origin - SKEW_DECIDE_CYCLES) thresholds.push_back(threshold_before);
-    skew_unaligned = !high_skew_value &&
-                     !(aligned[0] && aligned[1] && origin - since > late_cycles + tick_cycles);
-    if (skew_unaligned) possible[0] = 1;
-    foreach (skew_live[phase, sample]) begin
-      longint skew;
-      skew_outcome[phase][sample] = '{0, 0};
-      if (!skew_live[phase][sample]) continue;
-      skew = sampled_skew(phase, origin + SKEW_SAMPLE_FIRST + sample);
-      foreach (thresholds[i])
-      if (skew < 0) skew_outcome[phase][sample] = '{1, 1};
-      else skew_outcome[phase][sample][skew_decision(high_skew_value, skew, thresholds[i])] = 1;
-      possible[0] |= skew_outcome[phase][sample][0];
-      possible[1] |= skew_outcome[phase][sample][1];
+
+    // A cycle counts for certain when both views were aligned around it
+    both_before = new[span_last - span_first + 2];
+    either_before = new[span_last - span_first + 2];
+    both_before[0] = 0;
+    either_before[0] = 0;
+    for (longint c = span_first; c <= span_last; c++) begin
+      int i = int'(c - span_first);
+      both_before[i+1]   = both_before[i] + (views_at(c) == 2);
+      either_before[i+1] = either_before[i] + (views_at(c) > 0);
     end
+    counted_certain  = new[count];
+    counted_possible = new[count];
+    for (int i = 0; i < count; i++) begin
+      longint c = first + i;
+      int lo = int'((c - margin < span_first ? span_first : c - margin) - span_first);
+      int hi = int'((c + margin > span_last ? span_last : c + margin) - span_first);
+      counted_certain[i]  = both_before[hi+1] - both_before[lo] == hi - lo + 1;
+      counted_possible[i] = either_before[hi+1] > either_before[lo];
+    end
+
+    // A compare close to a threshold write may use either value
+    for (longint c = first - SKEW_THRESHOLD_BEFORE; c <= threshold_last; c++)
+    if (threshold_at[history_index(c)] != threshold_at[history_index(first)]) fixed_threshold = 0;
+    threshold_high = new[count];
+    threshold_low  = new[count];
+    for (int i = 0; i < count; i++) begin
+      longint c = first + i;
+      longint to = c + SKEW_THRESHOLD_AFTER;
+      if (to > threshold_last) to = threshold_last;
+      threshold_high[i] = threshold_at[history_index(c)];
+      threshold_low[i]  = threshold_high[i];
+      if (fixed_threshold) continue;
+      for (longint t = c - SKEW_THRESHOLD_BEFORE; t <= to; t++) begin
+        int unsigned value = threshold_at[history_index(t)];
+        if (value > threshold_high[i]) threshold_high[i] = value;
+        if (value < threshold_low[i]) threshold_low[i] = value;
+      end
+    end
+
+    period_most = -1;
+    period_least = -1;
+    period_most_low = -1;
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      int phase_most = -1;
+      int above_certain[];  // flagged cycles before each collected cycle
+      int above_possible[];
+      int over_certain[];
+      int over_possible[];
+      above_certain = new[count + 1];
+      above_possible = new[count + 1];
+      over_certain = new[count + 1];
+      over_possible = new[count + 1];
+      above_certain[0] = 0;
+      above_possible[0] = 0;
+      over_certain[0] = 0;
+      over_possible[0] = 0;
+      for (int i = 0; i < count; i++) begin
+        longint c = first + i;
+        int value = c < 0 ? -1 : reading[phase][history_index(c)];
+        bit certain = counted_certain[i] && value >= 0;
+        bit maybe = counted_possible[i] && value >= 0;
+        above_certain[i+1] = above_certain[i] + (certain && value > int'(threshold_high[i]));
+        above_possible[i+1] = above_possible[i] + (maybe && value > int'(threshold_low[i]));
+        over_certain[i+1] = over_certain[i] +
+            (certain && value > int'(clear_level(threshold_high[i])));
+        over_possible[i+1] = over_possible[i] +
+            (maybe && value > int'(clear_level(threshold_low[i])));
+        if (certain && c >= previous + SKEW_END_LAST + 1 + SKEW_LENGTH_SLACK &&
+            c <= origin + SKEW_END_FIRST) begin
+          if (value > phase_most) phase_most = value;
+          if (period_least < 0 || value < period_least) period_least = value;
+        end
+      end
+      if (phase_most > period_most) period_most = phase_most;
+      if (period_most_low < 0 || phase_most < period_most_low) period_most_low = phase_most;
+
+      // Every window: its end against the tick and its length against the period
+      for (int ending = SKEW_END_FIRST; ending <= SKEW_END_LAST; ending++)
+      for (int slack = -SKEW_LENGTH_SLACK; slack <= SKEW_LENGTH_SLACK; slack++) begin
+        int lo = int'(previous + ending + 1 + slack - first);
+        int hi = int'(origin + ending - first);
+        bit above = above_certain[hi+1] > above_certain[lo];
+        bit over_clear = over_certain[hi+1] > over_certain[lo];
+        if (above_possible[hi+1] > above_possible[lo]) possible[1] = 1;
+        if (!over_clear) possible[0] = 1;
+        if (!above && over_possible[hi+1] > over_possible[lo]) possible[high_skew_value] = 1;
+      end
+    end
+
+    // The design may not have been aligned at its tick yet
+    if (!high_skew_value && !(aligned[0] && aligned[1] && origin - since > margin)) possible[0] = 1;
     if (possible[0] && possible[1]) high_skew_unsure++;
     if (!possible[!high_skew_value]) return;
     high_skew_edge(!high_skew_value, origin - tick_cycles,
                    origin + tick_cycles + 1 + SKEW_STATUS_CYCLES, possible[high_skew_value], 1);
-  endfunction
-
-  function int skew_timings();
-    int count = 0;
-    foreach (skew_live[phase, sample]) count += skew_live[phase][sample];
-    return count;
   endfunction
 
   // QUERIES FOR THE TESTS

@@ -1,4 +1,4 @@
-// High skew at the period tick, with skews at, above and below the threshold
+// High skew decided at the period tick on the skews of the whole period
 
 // HIGH_SKEW edges at the status probe
 class high_skew_probe extends bdo_otl_observer;
@@ -23,7 +23,8 @@ endclass
 
 class alarm_skew_ticks extends alarm_base;
   localparam int HOLD_PERIODS = 10;
-  localparam int CLEAR_PERIODS = 16;  // long enough for a tick without the jitter chunk
+  localparam int CLEAR_PERIODS = 16;
+  localparam int EXCURSION_WORDS = 4 * CHUNK_WORDS;
 
   high_skew_probe probe;
   bit             low;  // threshold below one chunk
@@ -31,15 +32,16 @@ class alarm_skew_ticks extends alarm_base;
   int             lag_words;
   int             phy;  // physical lane of the lagging lane
   int             ppm;
-  bit             walk;  // every lane pauses for a cycle once a period
 
-  // Edge counts at the last BLOCK_STICKY read, and mid-period reads of the status
+  // Edge counts at the last BLOCK_STICKY read
   int             probe_base;
   int             model_base;
   int             ticks_base;
   int             periods_checked;
   int             sticky_reads_set;
-  int             status_reads[2];
+  int             steady_periods;
+  int             crossing_periods;
+  int             clears_timed;
 
   function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     super.new(name, vif, cfg);
@@ -52,6 +54,10 @@ class alarm_skew_ticks extends alarm_base;
   // Every edge the model expects, and every optional one the design showed
   function int model_edges();
     return model.high_skew_certain + model.high_skew_taken;
+  endfunction
+
+  function int clear_level();
+    return model.clear_level(model.high_skew_words);
   endfunction
 
   // Half a period after the model's tick, away from every design tick
@@ -73,30 +79,31 @@ class alarm_skew_ticks extends alarm_base;
     end
   endtask
 
-  // The probe and BLOCK_STICKY against the model since the last read, and at
-  // most one edge for each tick in between
-  task check_period();
+  // The probe and BLOCK_STICKY against the model since the last read, with
+  // at most one edge for each tick in between. Returns the edges seen.
+  task check_period(output int seen);
     logic [31:0] value;
-    int          seen;
     int          expected;
     int          ticks;
     wait_mid_period();
     if (model.high_skew_open != null)
       env.fail("a high-skew edge of the model is still open at mid-period");
-    status_reads[vif.block_status.high_skew]++;
     seen = probe.edges - probe_base;
     expected = model_edges() - model_base;
     ticks = model.high_skew_ticks - ticks_base;
     if (seen != expected)
-      env.fail($sformatf("%0d HIGH_SKEW edges at the status probe since the last read, the model %0d",
-                         seen, expected));
+      env.fail($sformatf(
+               "%0d HIGH_SKEW edges at the status probe since the last read, the model %0d",
+               seen,
+               expected
+               ));
     if (seen > ticks)
-      env.fail($sformatf("%0d HIGH_SKEW edges between two mid-period reads, %0d ticks between",
-                         seen, ticks));
+      env.fail($sformatf(
+               "%0d HIGH_SKEW edges between two mid-period reads, %0d ticks between", seen, ticks));
     read_reg(OTL_REG_BLOCK_STICKY, value);
     if (value[OTL_BLOCK_HIGH_SKEW] != (expected > 0))
-      env.fail($sformatf("BLOCK_STICKY reads %08h after %0d HIGH_SKEW edges of the model",
-                         value, expected));
+      env.fail($sformatf(
+               "BLOCK_STICKY reads %08h after %0d HIGH_SKEW edges of the model", value, expected));
     if (value[OTL_BLOCK_HIGH_SKEW]) begin
       sticky_reads_set++;
       clear_block_sticky(32'(1) << OTL_BLOCK_HIGH_SKEW);
@@ -105,22 +112,94 @@ class alarm_skew_ticks extends alarm_base;
     model_base = model_edges();
     ticks_base = model.high_skew_ticks;
     periods_checked++;
-    if (walk) begin
-      for (int p = 0; p < PHY_LANES; p++) env.far_end.pause(p);
-      env.wait_cycles(1);
-      for (int p = 0; p < PHY_LANES; p++) env.far_end.resume(p);
-    end
   endtask
 
-  task hold(input int periods, input string what);
-    int probe_start = probe.edges;
-    int ticks_start = model.high_skew_ticks;
+  function void report(input string what, input int edges, input int periods, input int unsure);
+    $display("cycle %0d: %s, threshold %0d: %0d edges in %0d periods (%0d unsure), now %0d, last period read %0d to %0d (%0d in some phase)",
+             env.cycle, what, model.high_skew_words, edges, periods, unsure,
+             vif.block_status.high_skew, model.period_least, model.period_most,
+             model.period_most_low);
+  endfunction
+
+  // The status stays at `value` with no edge and no tick in doubt. With
+  // `crossing` set, every period also reads the skew at or below the
+  // threshold and above it.
+  task expect_steady(input bit value, input int periods, input string what,
+                     input bit crossing = 0);
+    int seen;
+    int edges = 0;
     int unsure_start = model.high_skew_unsure;
-    for (int i = 0; i < periods; i++) check_period();
-    $display("cycle %0d: %s, threshold %0d: %0d edges in %0d ticks (%0d unsure), now %0d, %0d timings left",
-             env.cycle, what, model.high_skew_words, probe.edges - probe_start,
-             model.high_skew_ticks - ticks_start, model.high_skew_unsure - unsure_start,
-             vif.block_status.high_skew, model.skew_timings());
+    for (int i = 0; i < periods; i++) begin
+      check_period(seen);
+      edges += seen;
+      if (vif.block_status.high_skew !== value)
+        env.fail($sformatf("HIGH_SKEW %0d with %s, expected to stay %0d",
+                           vif.block_status.high_skew, what, value));
+      if (crossing)
+        expect_model(model.period_least >= 0 && model.period_least <= int'(model.high_skew_words) &&
+                     model.period_most > int'(model.high_skew_words),
+                     $sformatf("readings %0d to %0d in a period with %s, threshold %0d",
+                               model.period_least, model.period_most, what,
+                               model.high_skew_words));
+      crossing_periods += crossing;
+      steady_periods++;
+    end
+    report(what, edges, periods, model.high_skew_unsure - unsure_start);
+    if (edges > 0)
+      env.fail($sformatf("%0d HIGH_SKEW edges with %s, expected none", edges, what));
+    expect_model(model.high_skew_unsure == unsure_start,
+                 $sformatf("a tick in doubt with %s", what));
+  endtask
+
+  // The status moves to `value` at one tick within `allowed` periods. A
+  // clear must come at the first tick after a whole period read at or below
+  // the clear level. A reading that only some slot phases give can leave
+  // that period in doubt, so the clear may come from the first period that
+  // some phase reads at or below the level up to the first that every phase
+  // does, and one later when the readings near the period ends left that
+  // tick in doubt. The period in which the stimulus changed is not whole
+  // when `skip_first` is set.
+  task expect_change(input bit value, input int allowed, input string what,
+                     input bit skip_first = 0);
+    int seen;
+    int edges = 0;
+    int clean_first = -1;  // some phase at or below the clear level
+    int clean_last = -1;  // every phase
+    int moved = -1;
+    int unsure_start = model.high_skew_unsure;
+    int periods = 0;
+    while (moved < 0 && periods < allowed) begin
+      int unsure_before = model.high_skew_unsure;
+      check_period(seen);
+      edges += seen;
+      if ((periods > 0 || !skip_first) && model.period_most_low >= 0) begin
+        if (clean_first < 0 && model.period_most_low <= clear_level()) clean_first = periods;
+        if (clean_last < 0 && model.period_most <= clear_level())
+          clean_last = periods + (model.high_skew_unsure > unsure_before);
+      end
+      if (vif.block_status.high_skew === value) moved = periods;
+      periods++;
+    end
+    report(what, edges, periods, model.high_skew_unsure - unsure_start);
+    expect_model(model.high_skew() == value,
+                 $sformatf("high skew %0d within %0d periods with %s", value, allowed, what));
+    if (moved < 0)
+      env.fail($sformatf("HIGH_SKEW %0d after %0d periods with %s, expected %0d",
+                         vif.block_status.high_skew, allowed, what, value));
+    if (edges != 1)
+      env.fail($sformatf("%0d HIGH_SKEW edges with %s, expected one", edges, what));
+    if (!value) begin
+      expect_model(clean_first >= 0,
+                   $sformatf("no period at or below the clear level with %s", what));
+      if (moved < clean_first || (clean_last >= 0 && moved > clean_last))
+        env.fail($sformatf(
+                 "HIGH_SKEW cleared %0d periods after %s, the first whole period at or below the clear level ended %0d after",
+                 moved + 1,
+                 what,
+                 clean_first + 1
+                 ));
+      clears_timed++;
+    end
   endtask
 
   task set_threshold(input int words);
@@ -132,7 +211,6 @@ class alarm_skew_ticks extends alarm_base;
   task pause_lanes(input logic [PHY_LANES-1:0] lanes, input int words);
     real    rate = real'(FRAME_WORDS) / real'(FRAME_PERIOD_DEFAULT) * (1.0 + real'(ppm) * 1.0e-6);
     longint cycles = longint'(real'(words) / rate + 0.5);
-    wait_between_ticks();
     for (int p = 0; p < PHY_LANES; p++) if (lanes[p]) env.far_end.pause(p);
     env.wait_cycles(cycles);
     for (int p = 0; p < PHY_LANES; p++) if (lanes[p]) env.far_end.resume(p);
@@ -140,16 +218,14 @@ class alarm_skew_ticks extends alarm_base;
              lanes, cycles, words);
   endtask
 
-  // Only where the band makes the value certain
-  task expect_value(input bit value, input string what);
-    expect_model(model.high_skew() == value, $sformatf("high skew %0d %s", value, what));
-    if (vif.block_status.high_skew !== value)
-      env.fail($sformatf("HIGH_SKEW %0d %s, expected %0d", vif.block_status.high_skew, what,
-                         value));
+  task move_lanes(input logic [PHY_LANES-1:0] lanes, input int words);
+    wait_between_ticks();
+    pause_lanes(lanes, words);
   endtask
 
   virtual task body();
     logic [PHY_LANES-1:0] own;
+    int                   seen;
     ppm = $urandom_range(100);
     for (int p = 0; p < PHY_LANES; p++) begin
       env.far_end.gap[p].mode = GAP_RANDOM;
@@ -166,71 +242,83 @@ class alarm_skew_ticks extends alarm_base;
     restart(8);
     short_integration();
     wait_model_aligned(8);
-    wait_mid_period();
-    probe_base = probe.edges;
-    model_base = model_edges();
-    ticks_base = model.high_skew_ticks;
+    check_period(seen);
     clear_block_sticky(32'(1) << OTL_BLOCK_HIGH_SKEW);
+    expect_steady(0, 2, "the reset threshold");
     if (low) low_body(own);
     else main_body(own);
-    $display("%0d periods checked, BLOCK_STICKY HIGH_SKEW set in %0d reads", periods_checked,
-             sticky_reads_set);
-    $display("high skew: %0d ticks aligned, %0d unsure, %0d edges expected, %0d optional of which %0d shown, %0d of %0d timings left",
+    $display("%0d periods checked, %0d steady (%0d crossing the threshold), %0d clears timed, BLOCK_STICKY HIGH_SKEW set in %0d reads",
+             periods_checked, steady_periods, crossing_periods, clears_timed, sticky_reads_set);
+    $display("high skew: %0d ticks aligned, %0d unsure, %0d edges expected, %0d optional of which %0d shown",
              model.high_skew_ticks, model.high_skew_unsure, model.high_skew_certain,
-             model.high_skew_optional, model.high_skew_taken, model.skew_timings(),
-             SKEW_PHASES * SKEW_SAMPLES);
+             model.high_skew_optional, model.high_skew_taken);
     check_status_registers();
   endtask
 
-  // The skew of the lagging lane against its own physical lane stays put, so
-  // it never falls below the lag
+  // The lagging lane keeps its lag to the other lanes of its physical lane,
+  // so the skew never falls below it. Its reading swings a chunk either way
+  // with the write rotation and the gaps.
   task main_body(input logic [PHY_LANES-1:0] own);
+    // Readings across the threshold in every period
     set_threshold(lag_words);
-    hold(HOLD_PERIODS, "skew at the threshold");
+    expect_change(1, 1, "the skew at the threshold");
+    expect_steady(1, HOLD_PERIODS, "the skew at the threshold", 1);
     set_threshold(lag_words - CHUNK_WORDS);
-    hold(HOLD_PERIODS, "skew one chunk above the threshold");
-    expect_value(1, "with the skew one chunk above the threshold");
+    expect_steady(1, HOLD_PERIODS, "the skew one chunk above the threshold");
+
+    // One chunk below reads up to the threshold, above the clear level
     set_threshold(lag_words + CHUNK_WORDS);
-    expect_reads(0, CLEAR_PERIODS, "the skew one chunk below the threshold");
+    expect_steady(1, HOLD_PERIODS, "the skew one chunk below the threshold");
+    set_threshold(lag_words + 2 * CHUNK_WORDS);
+    expect_change(0, CLEAR_PERIODS, "the skew two chunks below the threshold", 1);
+    expect_steady(0, 2, "the skew two chunks below the threshold");
+
+    // A short excursion inside one period
+    wait_between_ticks();
+    pause_lanes(own, EXCURSION_WORDS);
+    pause_lanes(~own, EXCURSION_WORDS);
+    expect_change(1, 1, "an excursion of four chunks");
+    expect_change(0, CLEAR_PERIODS, "the skew back from the excursion");
+    expect_steady(0, 2, "the skew back from the excursion");
 
     // Moves of the lagging physical lane, three chunks up and back
     for (int round = 0; round < 2; round++) begin
-      pause_lanes(own, 3 * CHUNK_WORDS);
-      hold(HOLD_PERIODS, "skew two chunks above the threshold");
-      expect_value(1, "with the skew two chunks above the threshold");
-      pause_lanes(~own, 3 * CHUNK_WORDS);
-      expect_reads(0, CLEAR_PERIODS, "the skew back to one chunk below the threshold");
+      move_lanes(own, 3 * CHUNK_WORDS);
+      expect_change(1, 1, "the skew one chunk above the threshold");
+      expect_steady(1, HOLD_PERIODS, "the skew one chunk above the threshold");
+      move_lanes(~own, 3 * CHUNK_WORDS);
+      expect_change(0, CLEAR_PERIODS, "the skew back to two chunks below the threshold");
+      expect_steady(0, HOLD_PERIODS / 2, "the skew two chunks below the threshold");
     end
   endtask
 
-  // Below one chunk there is no band, and only a zero skew clears. A zero
-  // skew needs the four physical lanes in step, so the gaps become even for
-  // it. Even gaps send 102 chunks a period in the same pattern, so a common
-  // pause of one cycle a period walks the chunk writes past the tick.
+  // Below one chunk only a reading of zero in every cycle clears. The write
+  // rotation reads a zero skew as one chunk for part of every chunk time, so
+  // a link without lane skew stays declared, and even gaps change nothing.
   task low_body(input logic [PHY_LANES-1:0] own);
     set_threshold($urandom_range(CHUNK_WORDS - 1));
-    hold(HOLD_PERIODS, "no skew but the gaps");
-    pause_lanes(own, 2 * CHUNK_WORDS);
-    expect_reads(1, HOLD_PERIODS, "a skew of two chunks");
-    pause_lanes(~own, 2 * CHUNK_WORDS);
-    hold(HOLD_PERIODS, "skew back to the gaps alone");
+    expect_change(1, 1, "no skew but the gaps");
+    expect_steady(1, HOLD_PERIODS, "no skew but the gaps", 1);
+    move_lanes(own, 2 * CHUNK_WORDS);
+    expect_steady(1, HOLD_PERIODS, "a skew of two chunks");
+    move_lanes(~own, 2 * CHUNK_WORDS);
+    expect_steady(1, HOLD_PERIODS, "the skew back to the gaps alone");
 
     for (int p = 0; p < PHY_LANES; p++) env.far_end.gap[p].mode = GAP_EVEN;
-    walk = 1;
-    expect_reads(0, CLEAR_PERIODS, "no skew and even gaps");
-    set_threshold(CHUNK_WORDS - 1);
-    pause_lanes(own, CHUNK_WORDS);
-    expect_reads(1, HOLD_PERIODS, "a skew of one chunk and even gaps");
-    pause_lanes(~own, CHUNK_WORDS);
-    expect_reads(0, CLEAR_PERIODS, "the skew back to zero and even gaps");
-  endtask
+    expect_steady(1, HOLD_PERIODS, "no skew and even gaps", 1);
 
-  // The deskew writes the four lane groups in turn, so a skew read at a tick
-  // can be a chunk off the lanes' own. Some tick must still give the value.
-  task expect_reads(input bit value, input int periods, input string what);
-    int start = status_reads[value];
-    hold(periods, {value ? "high skew set with " : "high skew clear with ", what});
-    expect_model(status_reads[value] > start,
-                 $sformatf("high skew never %0d at mid-period with %s", value, what));
+    // One chunk of threshold holds, two clear
+    set_threshold(CHUNK_WORDS);
+    expect_steady(1, HOLD_PERIODS, "no skew, even gaps and a threshold of one chunk");
+    set_threshold(2 * CHUNK_WORDS);
+    expect_change(0, CLEAR_PERIODS, "no skew, even gaps and a threshold of two chunks", 1);
+    expect_steady(0, 2, "no skew, even gaps and a threshold of two chunks");
+
+    set_threshold(CHUNK_WORDS - 1);
+    expect_change(1, 1, "no skew and even gaps");
+    move_lanes(own, CHUNK_WORDS);
+    expect_steady(1, HOLD_PERIODS, "a skew of one chunk and even gaps");
+    move_lanes(~own, CHUNK_WORDS);
+    expect_steady(1, HOLD_PERIODS, "the skew back to zero and even gaps", 1);
   endtask
 endclass
