@@ -34,9 +34,11 @@ class alarm_high_skew extends alarm_base;
     end
   endtask
 
+  // The tick after the write may still collect cycles of the old threshold,
+  // so the value is read after the second
   task threshold(input int words, input bit expected);
     set_high_skew(words);
-    env.wait_cycles(model.late_cycles + 16);
+    env.wait_cycles(2 * longint'(model.frame_period) + model.late_cycles + 16);
     expect_model(model.high_skew() == expected, $sformatf(
                  "high skew %0d at threshold %0d, lead %0d", expected, words, model.lead));
     check_status_registers();
@@ -63,7 +65,7 @@ class alarm_high_skew extends alarm_base;
     while (model.map_valid) env.wait_cycles(1);
     wait_model_aligned(8);
     $display("lane %0d lags by %0d lane words, lead %0d", lane, second_words, model.lead);
-    env.wait_cycles(model.late_cycles + 16);
+    env.wait_cycles(longint'(model.frame_period) + model.late_cycles + 16);
     expect_model(model.high_skew(), "high skew above the reset threshold");
     check_skew_registers();
     check_status_registers();

@@ -159,17 +159,22 @@ class alarm_regs extends alarm_base;
     check_status_registers();
   endtask
 
-  // Random values, then each byte lane on its own
+  // Random values, then each byte lane on its own. A FRAME_CTRL write that
+  // would leave PERIOD at 0 is refused and changes nothing.
   task check_read_write(input reg_entry_t entry);
     logic [31:0] value;
     logic [31:0] written;
     logic [31:0] now_holds = entry.reset_value;
     for (int round = 0; round < 6; round++) begin
       logic [3:0] strobe = round < 2 ? 4'hF : 4'(1 << (round - 2));
+      logic [31:0] result = now_holds;
+      bit refused;
       written = {$urandom};
-      access (1, entry.address, written, strobe, 0, OTL_REGISTER_WAIT, value);
       for (int b = 0; b < 4; b++)
-      if (strobe[b]) now_holds[8*b+:8] = written[8*b+:8] & entry.writable[8*b+:8];
+      if (strobe[b]) result[8*b+:8] = written[8*b+:8] & entry.writable[8*b+:8];
+      refused = entry.address == OTL_REG_FRAME_CTRL && result == '0;
+      access (1, entry.address, written, strobe, refused, OTL_REGISTER_WAIT, value);
+      if (!refused) now_holds = result;
       read_expect(entry, now_holds);
     end
     access (1, entry.address, entry.reset_value, 4'hF, 0, OTL_REGISTER_WAIT, value);
