@@ -138,6 +138,21 @@ typedef enum int {
   ALIGN_DONE    = 2
 } align_stage_e;
 
+// HIGH SKEW TIMING
+// The design's skews follow the chunk writes, each in the slot of its lane
+// group. Neither the slot phase against the model's cycles nor the delay from
+// lane_rx to the design's compares is specified, so a tick is decided on
+// every phase and on every window of collected cycles in the ranges below.
+localparam int SKEW_PHASES = 4;
+localparam int SKEW_END_FIRST = -20;  // last collected reading against the model's tick
+localparam int SKEW_END_LAST = 2;
+localparam int SKEW_LENGTH_SLACK = 2;  // collected cycles against the period, either way
+localparam int SKEW_HISTORY = 2048;  // cycles of readings, above the longest period and margins
+localparam longint SKEW_THRESHOLD_BEFORE = 8;  // compare of a reading against the model's cycle
+localparam longint SKEW_THRESHOLD_AFTER = 28;
+localparam longint SKEW_STATUS_CYCLES = 4;  // design tick to the status bit
+localparam longint SKEW_DECIDE_CYCLES = 9;  // model tick to the model's decision
+
 class bdo_otl_alarm_model;
 
   // CONFIGURATION, as programmed
@@ -224,6 +239,33 @@ class bdo_otl_alarm_model;
   bit lol_cause_event;
   longint tick_due;
 
+  // HIGH SKEW
+  // Per slot phase: the chunk each lane has written, the chunk waiting for
+  // its slot, and the largest lane skew in lane words of every cycle
+  longint slot_written[SKEW_PHASES][OTL_LANES];
+  longint slot_held[SKEW_PHASES][OTL_LANES];
+  longint slot_due[SKEW_PHASES][OTL_LANES];  // -1 while none waits
+  int reading[SKEW_PHASES][SKEW_HISTORY];  // -1 while a lane has written none
+  int views_aligned[SKEW_HISTORY];
+  int unsigned threshold_at[SKEW_HISTORY];
+  bit high_skew_value;  // as the design shows it, once no edge is open
+  bdo_otl_alarm_edge high_skew_open;
+  bit high_skew_open_tick;
+  bit aligned_before[2];
+  bit loss_due;  // a view left alignment and the clear is not given yet
+  longint loss_cycle;
+  longint skew_tick;
+  longint skew_tick_before;
+  // Readings of the last decided period, in the cycles collected in every case
+  int period_most;  // largest of every phase
+  int period_least;  // smallest of every phase
+  int period_most_low;  // largest of the phase whose largest is lowest
+  int high_skew_ticks;  // ticks decided while aligned
+  int high_skew_unsure;  // of them, with both outcomes possible
+  int high_skew_certain;  // edges the design must show
+  int high_skew_optional;
+  int high_skew_taken;  // optional edges the design showed
+
   // SIGNAL VIEWS
   bit early_view[ALARM_SLOTS];
   bit late_view[ALARM_SLOTS];
@@ -298,6 +340,7 @@ class bdo_otl_alarm_model;
     lol_late = '{default: 0};
     ool_late_level = '{value: 1, previous: 1, changed: 0};
     tick_due = -1;
+    reset_high_skew();
     period_count = 0;
     second_events = 0;
     started = 0;
@@ -863,10 +906,7 @@ class bdo_otl_alarm_model;
     for (int view = 0; view < 2; view++) restart_if_passed(view);
 
     update_lol(now - early_cycles, now + late_cycles);
-    set_early(ALARM_HIGH_SKEW, ALARM_BLOCK, aligned[0] && lead > longint'(high_skew_words),
-              now - early_cycles);
-    set_late(ALARM_HIGH_SKEW, ALARM_BLOCK, aligned[1] && lead > longint'(high_skew_words),
-             now + late_cycles);
+    update_high_skew();
   endfunction
 
   function void start_alignment(input int view, input longint from);
@@ -898,9 +938,11 @@ class bdo_otl_alarm_model;
     word = (longint'(anchor_llm[p]) * FRAME_ROW_WORDS + index) % BLOCK_WORD_COUNT;
     written[lane] = word;
     if (index % CHUNK_WORDS == 0) chunk_first_cycle[lane] = now;
-    if (index % CHUNK_WORDS == CHUNK_WORDS - 1 && chunk_first_cycle[lane] >= 0)
+    if (index % CHUNK_WORDS == CHUNK_WORDS - 1 && chunk_first_cycle[lane] >= 0) begin
+      note_chunk(lane, word - (CHUNK_WORDS - 1));
       for (int view = 0; view < 2; view++)
       chunk_written(view, lane, word - (CHUNK_WORDS - 1), chunk_first_cycle[lane]);
+    end
   endfunction
 
   // The early view takes every chunk finished from its start, the late view
@@ -978,6 +1020,302 @@ class bdo_otl_alarm_model;
       if (least < 0 || word_distance(written[l], least) < 0) least = written[l];
     end
     return word_distance(written[lane], least);
+  endfunction
+
+  // HIGH SKEW
+  // At a tick while aligned, high skew is set when some reading since the
+  // tick before was above HIGH_SKEW, cleared when every reading was at most
+  // one chunk below it (zero for a threshold below one chunk), and held
+  // otherwise. Cycles out of alignment are not collected, and leaving
+  // alignment clears at once. The readings are kept for every slot phase and
+  // the outcome is taken over every phase and window, so a tick whose cases
+  // disagree gives an optional edge. Such ticks are rare, because a reading
+  // swings through its chunk step many times a period in every phase. They
+  // come from readings near the window ends, compares near a threshold write
+  // and the odd reading of one chunk more that only some phases give.
+  // The status bit may change from the earliest design tick the checker
+  // allows to a few register stages after the latest.
+
+  function void reset_high_skew();
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      for (int l = 0; l < OTL_LANES; l++) begin
+        slot_written[phase][l] = -1;
+        slot_held[phase][l] = -1;
+        slot_due[phase][l] = -1;
+      end
+      for (int i = 0; i < SKEW_HISTORY; i++) reading[phase][i] = -1;
+    end
+    for (int i = 0; i < SKEW_HISTORY; i++) begin
+      views_aligned[i] = 0;
+      threshold_at[i]  = high_skew_words;
+    end
+    high_skew_value = 0;
+    high_skew_open = null;
+    high_skew_open_tick = 0;
+    aligned_before = '{0, 0};
+    loss_due = 0;
+    loss_cycle = 0;
+    skew_tick = -1;
+    skew_tick_before = -1;
+    period_most = -1;
+    period_least = -1;
+    period_most_low = -1;
+    high_skew_ticks = 0;
+    high_skew_unsure = 0;
+    high_skew_certain = 0;
+    high_skew_optional = 0;
+    high_skew_taken = 0;
+  endfunction
+
+  // A chunk finished now waits for the slot of its group in every phase
+  function void note_chunk(input int lane, input longint chunk);
+    if (chunk < 0) chunk += BLOCK_WORD_COUNT;
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      if (slot_due[phase][lane] >= 0) slot_written[phase][lane] = slot_held[phase][lane];
+      slot_held[phase][lane] = chunk;
+      slot_due[phase][lane]  = slot_cycle(now, lane, phase);
+    end
+  endfunction
+
+  // First cycle from `cycle` on in which the group of `lane` owns the write ports
+  function longint slot_cycle(input longint cycle, input int lane, input int phase);
+    longint wait_cycles = (longint'(lane / PHY_POSITIONS + phase) - cycle) % SKEW_PHASES;
+    if (wait_cycles < 0) wait_cycles += SKEW_PHASES;
+    return cycle + wait_cycles;
+  endfunction
+
+  function int history_index(input longint cycle);
+    longint index = cycle % SKEW_HISTORY;
+    return int'(index < 0 ? index + SKEW_HISTORY : index);
+  endfunction
+
+  // Chunk writes due now, and the largest lane skew of this cycle in every phase
+  function void record_readings();
+    int index = history_index(now);
+    views_aligned[index] = int'(aligned[0]) + int'(aligned[1]);
+    threshold_at[index]  = high_skew_words;
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      longint least = 0;
+      longint most = 0;
+      bit known = map_valid;
+      for (int l = 0; l < OTL_LANES; l++) begin
+        if (!map_valid) begin
+          slot_written[phase][l] = -1;
+          slot_due[phase][l] = -1;
+        end
+        if (slot_due[phase][l] >= 0 && slot_due[phase][l] <= now) begin
+          slot_written[phase][l] = slot_held[phase][l];
+          slot_due[phase][l] = -1;
+        end
+        if (slot_written[phase][l] < 0) known = 0;
+      end
+      reading[phase][index] = -1;
+      if (!known) continue;
+      for (int l = 1; l < OTL_LANES; l++) begin
+        longint distance = word_distance(slot_written[phase][l], slot_written[phase][0]);
+        if (distance < least) least = distance;
+        if (distance > most) most = distance;
+      end
+      reading[phase][index] = int'(most - least);
+    end
+  endfunction
+
+  function int views_at(input longint cycle);
+    if (cycle < 0 || cycle <= now - SKEW_HISTORY) return 0;
+    return views_aligned[history_index(cycle)];
+  endfunction
+
+  function int unsigned clear_level(input int unsigned threshold);
+    return threshold >= CHUNK_WORDS ? threshold - CHUNK_WORDS : 0;
+  endfunction
+
+  function void high_skew_edge(input bit value, input longint lo, input longint hi,
+                               input bit optional, input bit from_tick);
+    int slot = slot_of(ALARM_HIGH_SKEW, ALARM_BLOCK);
+    bdo_otl_alarm_edge item = new();
+    item.sig = ALARM_HIGH_SKEW;
+    item.lane = ALARM_BLOCK;
+    item.value = value;
+    item.cycle = now;
+    item.lo = lo;
+    item.hi = hi;
+    item.hi_known = 1;
+    item.optional = optional;
+    edges.push_back(item);
+    high_skew_open = item;
+    high_skew_open_tick = from_tick;
+    early_view[slot] = value;
+    late_view[slot] = high_skew_value;
+    if (optional) high_skew_optional++;
+    else high_skew_certain++;
+  endfunction
+
+  // The open edge is settled once the design has shown it or its window has passed
+  function void settle_high_skew();
+    int slot = slot_of(ALARM_HIGH_SKEW, ALARM_BLOCK);
+    bit taken;
+    if (high_skew_open == null) return;
+    taken = high_skew_open.seen >= 0;
+    if (!taken && now <= high_skew_open.hi) return;
+    if (taken) high_skew_value = high_skew_open.value;
+    if (taken && high_skew_open.optional) high_skew_taken++;
+    early_view[slot] = high_skew_value;
+    late_view[slot]  = high_skew_value;
+    high_skew_open   = null;
+  endfunction
+
+  function void update_high_skew();
+    record_readings();
+    for (int view = 0; view < 2; view++) begin
+      if (aligned_before[view] && !aligned[view]) begin
+        if (!loss_due) loss_cycle = now;
+        loss_due = 1;
+      end
+      aligned_before[view] = aligned[view];
+    end
+
+    // The decision waits until a threshold written up to the latest design tick is known
+    settle_high_skew();
+    if (period_count == 0) begin
+      skew_tick_before = skew_tick >= 0 ? skew_tick : now - frame_period;
+      skew_tick = now;
+    end
+    if (skew_tick >= 0 && now == skew_tick + SKEW_DECIDE_CYCLES)
+      high_skew_tick(skew_tick, skew_tick_before);
+
+    // Leaving alignment clears, optional while the other view is still aligned
+    if (high_skew_open != null && !high_skew_open_tick && high_skew_open.optional &&
+        !aligned[0] && !aligned[1]) begin
+      high_skew_open.optional = 0;
+      high_skew_open.hi = now + late_cycles;
+      high_skew_optional--;
+      high_skew_certain++;
+    end
+    if (loss_due && high_skew_open == null) begin
+      loss_due = 0;
+      if (high_skew_value)
+        high_skew_edge(0, loss_cycle - early_cycles, now + late_cycles, aligned[0] || aligned[1],
+                       0);
+    end
+  endfunction
+
+  // Decision of the tick at `origin` on the cycles since the tick at `previous`
+  function void high_skew_tick(input longint origin, input longint previous);
+    longint first = previous + SKEW_END_FIRST + 1 - SKEW_LENGTH_SLACK;
+    longint last = origin + SKEW_END_LAST;
+    longint margin = late_cycles + tick_cycles;
+    longint threshold_last = now;
+    int count = int'(last - first + 1);
+    int both_before[];  // cycles aligned in both views, and in either, before each cycle
+    int either_before[];
+    longint span_first = first - margin;
+    longint span_last = last + margin > now ? now : last + margin;
+    bit counted_certain[];
+    bit counted_possible[];
+    int unsigned threshold_high[];
+    int unsigned threshold_low[];
+    bit fixed_threshold = 1;
+    bit possible[2] = '{0, 0};
+    longint since = aligned_cycle[0] > aligned_cycle[1] ? aligned_cycle[0] : aligned_cycle[1];
+    if (!aligned[0] && !aligned[1]) return;
+    if (high_skew_open != null) return;
+    high_skew_ticks++;
+
+    // A cycle counts for certain when both views were aligned around it
+    both_before = new[span_last - span_first + 2];
+    either_before = new[span_last - span_first + 2];
+    both_before[0] = 0;
+    either_before[0] = 0;
+    for (longint c = span_first; c <= span_last; c++) begin
+      int i = int'(c - span_first);
+      both_before[i+1]   = both_before[i] + (views_at(c) == 2);
+      either_before[i+1] = either_before[i] + (views_at(c) > 0);
+    end
+    counted_certain  = new[count];
+    counted_possible = new[count];
+    for (int i = 0; i < count; i++) begin
+      longint c = first + i;
+      int lo = int'((c - margin < span_first ? span_first : c - margin) - span_first);
+      int hi = int'((c + margin > span_last ? span_last : c + margin) - span_first);
+      counted_certain[i]  = both_before[hi+1] - both_before[lo] == hi - lo + 1;
+      counted_possible[i] = either_before[hi+1] > either_before[lo];
+    end
+
+    // A compare close to a threshold write may use either value
+    for (longint c = first - SKEW_THRESHOLD_BEFORE; c <= threshold_last; c++)
+    if (threshold_at[history_index(c)] != threshold_at[history_index(first)]) fixed_threshold = 0;
+    threshold_high = new[count];
+    threshold_low  = new[count];
+    for (int i = 0; i < count; i++) begin
+      longint c = first + i;
+      longint to = c + SKEW_THRESHOLD_AFTER;
+      if (to > threshold_last) to = threshold_last;
+      threshold_high[i] = threshold_at[history_index(c)];
+      threshold_low[i]  = threshold_high[i];
+      if (fixed_threshold) continue;
+      for (longint t = c - SKEW_THRESHOLD_BEFORE; t <= to; t++) begin
+        int unsigned value = threshold_at[history_index(t)];
+        if (value > threshold_high[i]) threshold_high[i] = value;
+        if (value < threshold_low[i]) threshold_low[i] = value;
+      end
+    end
+
+    period_most = -1;
+    period_least = -1;
+    period_most_low = -1;
+    for (int phase = 0; phase < SKEW_PHASES; phase++) begin
+      int phase_most = -1;
+      int above_certain[];  // flagged cycles before each collected cycle
+      int above_possible[];
+      int over_certain[];
+      int over_possible[];
+      above_certain = new[count + 1];
+      above_possible = new[count + 1];
+      over_certain = new[count + 1];
+      over_possible = new[count + 1];
+      above_certain[0] = 0;
+      above_possible[0] = 0;
+      over_certain[0] = 0;
+      over_possible[0] = 0;
+      for (int i = 0; i < count; i++) begin
+        longint c = first + i;
+        int value = c < 0 ? -1 : reading[phase][history_index(c)];
+        bit certain = counted_certain[i] && value >= 0;
+        bit maybe = counted_possible[i] && value >= 0;
+        above_certain[i+1] = above_certain[i] + (certain && value > int'(threshold_high[i]));
+        above_possible[i+1] = above_possible[i] + (maybe && value > int'(threshold_low[i]));
+        over_certain[i+1] = over_certain[i] +
+            (certain && value > int'(clear_level(threshold_high[i])));
+        over_possible[i+1] = over_possible[i] +
+            (maybe && value > int'(clear_level(threshold_low[i])));
+        if (certain && c >= previous + SKEW_END_LAST + 1 + SKEW_LENGTH_SLACK &&
+            c <= origin + SKEW_END_FIRST) begin
+          if (value > phase_most) phase_most = value;
+          if (period_least < 0 || value < period_least) period_least = value;
+        end
+      end
+      if (phase_most > period_most) period_most = phase_most;
+      if (period_most_low < 0 || phase_most < period_most_low) period_most_low = phase_most;
+
+      // Every window: its end against the tick and its length against the period
+      for (int ending = SKEW_END_FIRST; ending <= SKEW_END_LAST; ending++)
+      for (int slack = -SKEW_LENGTH_SLACK; slack <= SKEW_LENGTH_SLACK; slack++) begin
+        int lo = int'(previous + ending + 1 + slack - first);
+        int hi = int'(origin + ending - first);
+        bit above = above_certain[hi+1] > above_certain[lo];
+        bit over_clear = over_certain[hi+1] > over_certain[lo];
+        if (above_possible[hi+1] > above_possible[lo]) possible[1] = 1;
+        if (!over_clear) possible[0] = 1;
+        if (!above && over_possible[hi+1] > over_possible[lo]) possible[high_skew_value] = 1;
+      end
+    end
+
+    // The design may not have been aligned at its tick yet
+    if (!high_skew_value && !(aligned[0] && aligned[1] && origin - since > margin)) possible[0] = 1;
+    if (possible[0] && possible[1]) high_skew_unsure++;
+    if (!possible[!high_skew_value]) return;
+    high_skew_edge(!high_skew_value, origin - tick_cycles,
+                   origin + tick_cycles + 1 + SKEW_STATUS_CYCLES, possible[high_skew_value], 1);
   endfunction
 
   // QUERIES FOR THE TESTS
