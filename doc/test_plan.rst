@@ -669,11 +669,14 @@ OTL testbenches
        stream. A transmit lane model gives the expected ``lane_tx`` word of
        every slot, and in loopback the far end carries ``lane_tx`` back into
        the receiver. The testbench reads every ``TX_CTRL`` write off the APB
-       bus and applies the take rule of :doc:`interface`, so each slot has
-       the latency in use in its cycle. Its word is answered that latency
-       later, and its ``lane_tx`` word must come that latency plus 3 cycles
-       after the slot. In every test the testbench also asserts the slot
-       pass-through, quiet outputs in reset and the APB protocol.
+       bus and follows the take rule of :doc:`interface`, so each slot has
+       the latency in use in its cycle, and a slot dropped at a decrease
+       expects no word. A stand-in for the framer answers each slot that
+       latency later and takes a new value at its own word-0 slot, as the
+       framer would. The ``lane_tx`` word of a slot must come its latency
+       plus 3 cycles after the slot. In every test the testbench also
+       asserts the slot pass-through, quiet outputs in reset and the APB
+       protocol.
    * - ``tb_otl``, built as ``otl_narrow``
      - ``dv/tests/otl_narrow.list``
      - The same testbench built with ``+define+BDO_OTL_TB_COUNT_BITS=8``,
@@ -833,7 +836,8 @@ Every test of the OTL, system, unit and harness lists appears in this table.
      - every ``otl_rx_lane`` test (the tick at every period from reset, and
        a test fails in the cycle in which a tick is due and missing, the
        first one included), the alarm tests (one fixed offset to the model's
-       tick)
+       tick), ``otl/alarm_frame_ctrl`` (ticks every ``PERIOD`` cycles from
+       the first tick after a new value, and stop ticks every 20 periods)
    * - Lane FAS search at 16 offsets, candidate, confirmation 8,160 lane
        words later
      - ``otl_rx_lane/offsets``, ``otl_rx_lane/false_fas`` (a planted pattern
@@ -868,17 +872,49 @@ Every test of the OTL, system, unit and harness lists appears in this table.
    * - LLM and MFAS errors of counted lane frames, LLM of 240 or more
      - ``otl_rx_lane/llm_errors`` (an LLM of 250 and the one after it),
        ``otl_rx_lane/mfas_errors``, ``otl_rx_lane/number_change``,
-       ``otl/alarm_llm``, ``otl/alarm_mfas``
+       ``otl/alarm_llm``, ``otl/alarm_mfas``, ``otl/alarm_flywheel_isolated``
+       (an LLM of 240 to 255 among its single errors)
    * - LOF and LOR integration on frame periods
      - ``otl_rx_lane/lof_default`` (2,570 periods, declared and cleared),
        ``otl_rx_lane/stopped_long``, ``otl_rx_lane/random_mix``,
        ``otl/alarm_stuck``, ``otl/alarm_stop``, ``otl/alarm_stop_default``,
        ``system/system_lane_cut``
-   * - Lane number accepted on two agreeing lane frames, withdrawn after
-       five that differ, none accepted by the withdrawing lane frame
+   * - Lane number accepted in OOR only from an LLM below 240 that is the
+       previous lane frame's plus 20, none accepted by a lane frame that
+       withdraws a number
      - ``otl_rx_lane/offsets``, ``otl_rx_lane/number_change``,
-       ``otl_rx_lane/llm_errors``, the accepted number against the model in
-       every alarm test and against the far end in the clean system runs
+       ``otl_rx_lane/llm_errors``, ``otl_rx_lane/llm_confirm_error`` (LLM 43
+       of the confirming lane frame read as 63, so lane frames 2 and 3 accept
+       nothing, lane frame 4 accepts with its first word tagged 83, and four
+       LLMs off the flywheel right after it leave the number in place),
+       ``otl/alarm_llm_off`` and ``otl/rx_llm_insert_off`` (with the LLM
+       not inserted no position accepts a number, so every position is OOR
+       and OOLLM, the block is OOL and LOL with no map and no duplicate, and
+       no word leaves), the accepted number against the model in every alarm
+       test and against the far end in the clean system runs
+   * - Lane number checked against the flywheel in IR and withdrawn after
+       five counted lane frames that differ (a stopped period is one), then
+       accepted again, and the block aligned again within the recovery
+       bound of :doc:`specification`
+     - ``otl_rx_lane/lost_frames_1`` and ``otl_rx_lane/lost_frames_2`` (one
+       or two whole lane frames lost while the physical lane holds, with no
+       stopped period and no OOLLM), ``otl_rx_lane/llm_offset_lock``
+       (candidate and confirming LLMs 20 k off, OOR in lane frame 7 and IR
+       in 8, then a lone LLM 20 j off that costs one count and two LLM
+       errors and moves no word), ``otl/alarm_flywheel_lost_one`` and
+       ``otl/alarm_flywheel_lost_two`` (one physical lane drops one or two
+       lane frames of words), ``otl/alarm_flywheel_wrong_accept`` (lane 17
+       sends its candidate and confirming lane frames from reset with LLMs
+       off by the same multiple of 20, and one LLM error is latched),
+       ``otl/alarm_flywheel_isolated`` (six single errored LLMs on one lane,
+       each followed by two clean lane frames and costing one count and two
+       latched LLM errors, with no OOR and no alignment loss). In the lost
+       and wrong-number tests the positions concerned stay IF and keep their
+       number until OOR at the fifth counted lane frame (less the stopped
+       periods in ``tb_otl``) and accept their number with their own LLM at
+       the next. No other position moves. The ``tb_otl`` tests then require
+       the block aligned within the bound, counted from the cycle in which
+       every lane carries clean lane frames, and 12 frames word for word.
    * - OOLLM and OOMFAS, kept through OOF
      - ``otl_rx_lane/llm_errors``, ``otl_rx_lane/mfas_errors``, the five
        ``otl_rx_lane/slip_*`` tests (OOLLM with OOF in lane frame 9, cleared
@@ -900,8 +936,7 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        ``dv/formal/otl_lane`` and in every ``formal_otl_lane`` test
    * - Lane map and duplicate number
      - ``otl_deskew/map_lane_lost``, ``otl_deskew/map_duplicate``,
-       ``otl/rx_duplicate_lane``, ``otl/rx_llm_insert_off`` (every lane on
-       number 0), ``otl/alarm_duplicate``, ``otl/alarm_llm_off``
+       ``otl/rx_duplicate_lane``, ``otl/alarm_duplicate``
    * - Chunk gathering, a word out of place drops its chunk
      - ``otl_deskew/word_slip`` (one lane one lane word ahead)
    * - Bank writes within four cycles, reads of five banks, read only after
@@ -949,17 +984,61 @@ Every test of the OTL, system, unit and harness lists appears in this table.
    * - LOL from a duplicate number, OOLLM or the integrating timer
      - ``otl_deskew/lol_timer``, ``otl_deskew/lol_oollm``,
        ``otl_deskew/map_duplicate``, ``otl/alarm_lol_default`` (2,570
-       periods), ``otl/alarm_llm_off``, ``otl/alarm_duplicate``,
-       ``otl/alarm_stop``, ``otl/rx_skew_beyond``,
-       ``system/system_lane_cut``
-   * - Skew of each lane and high skew
-     - ``otl_deskew/skew_measure`` (a lead of 40 lane words, high skew at
-       thresholds 31 and 48, zero skew while not aligned in every
-       ``otl_deskew`` test), ``otl/alarm_high_skew_small`` (``LANE_SKEW``
+       periods), ``otl/alarm_llm_off`` and ``otl/rx_llm_insert_off`` (OOLLM
+       on every position), ``otl/alarm_duplicate``, ``otl/alarm_stop``,
+       ``otl/rx_skew_beyond``, ``system/system_lane_cut``,
+       ``system/system_latency_change``
+   * - Skew of each lane
+     - ``otl_deskew/skew_measure`` (a lead of 40 lane words, every skew
+       within 8 lane words, high skew at threshold 31, and none at 48 from
+       the second tick after the change), zero skew while not aligned in
+       every ``otl_deskew`` test, ``otl/alarm_high_skew_small`` (``LANE_SKEW``
        and thresholds from 6 to 46 lane words), ``otl/alarm_high_skew``
        (one lane 40 and then 72 lane words behind, thresholds 10 lane words
-       either side of the skew, and the reset threshold of 63 with the skew
-       below it and then above it)
+       either side of the skew, each read after the second tick from its
+       write, and the reset threshold of 63 with the skew below it and then
+       above it)
+   * - High skew decided at each period tick on the skews of every cycle
+       since the previous tick, with one chunk of hysteresis, shown in the
+       cycle after the tick, and cleared when the block leaves alignment
+     - the high-skew check of every ``otl_deskew`` test (the rule applied in
+       every cycle to the deskew's own skew outputs, and no change other
+       than in the cycle after a tick while aligned),
+       ``otl_deskew/high_skew_edges`` (the five lanes of one physical lane
+       lead by the threshold of 40 lane words, then by one chunk more, one
+       less, two less and the threshold again, so high skew is declared,
+       held one chunk either way, cleared two chunks below and declared
+       again), ``otl_deskew/high_skew_edges_jitter`` (the same leads with
+       jitter, the rule alone), ``otl_deskew/high_skew_swing`` and
+       ``otl_deskew/high_skew_swing_jitter`` (a lead of 58 lane words that
+       reads above and below the reset threshold of 63 in every period,
+       declared once and never cleared), ``otl_deskew/high_skew_excursion``
+       (a lead of 48 lane words and an excursion above 63 of under 100
+       cycles inside one period, declared in the cycle after the next tick
+       and cleared at the tick after), ``otl/alarm_skew_ticks`` (one lane
+       24 to 48 lane words behind with random gaps up to 100 ppm, where a
+       threshold at the lag declares at the next tick and holds with
+       readings across it in every period, one chunk either way holds, two
+       chunks below clears, an excursion of four chunks inside one period
+       declares and then clears, and two moves of three chunks up and back
+       declare and clear),
+       ``otl/alarm_skew_ticks_low`` (thresholds below one chunk declare on a
+       link without lane skew and hold with even gaps and with skews of one
+       and two chunks, a threshold of one chunk holds and one of two chunks
+       clears), ``otl/alarm_high_skew`` (the clear when alignment is lost).
+       Both ``alarm_skew_ticks`` tests compare every edge and the sticky bit
+       with the model at each period.
+   * - A ``FRAME_CTRL`` write that would leave ``PERIOD`` at 0 refused with
+       PSLVERR, ``FRAME_CTRL`` unchanged
+     - ``otl/alarm_frame_ctrl``, ``otl/alarm_regs`` and
+       ``otl_narrow/alarm_regs`` (random writes with every byte strobe).
+       ``otl/alarm_frame_ctrl`` writes with full and partial byte strobes at
+       five values of ``PERIOD``. Each write must be refused exactly when
+       ``PERIOD`` would be 0, return ``prdata`` zero and meet the register
+       wait bound, and ``FRAME_CTRL`` is read back after it. The other
+       configuration registers must stay as written, the period tick and the
+       stop ticks of a stopped lane must keep their spacing across refused
+       writes, and a new reset must bring back the reset value.
    * - Receive latency
      - every ``otl_deskew`` test (24 cycles), every receive test of
        ``tb_otl`` (40 cycles from the ports), ``otl/rx_lane_hold_short``
@@ -1002,20 +1081,67 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        and 5), ``otl/tx_latency_traffic``, the per-word check of ``tb_otl``
        with the latency in use for each slot, the system tests (13 + 3 on
        every word)
-   * - A new ``TX_LATENCY`` taken in a cycle in which no earlier slot awaits
-       its word, words on their way keeping the old latency
-     - ``otl/tx_latency_traffic``. With the slots running it writes 9 (from
-       4), then 2 while the words of the last slots before a gap are in
-       flight, 0, 63 (taken in the cycle of the write, because no word waits
-       at latency 0), 17 and 1 before a take (only 1 is taken), and 5. It
-       ends with a change to 4 with the slots stopped. After a slot gap one
-       cycle shorter than the latency in use the testbench takes nothing,
-       and after a gap of exactly that latency it takes the new value at the
-       next slot. The block must agree in every word: each ``otu_tx`` word
-       is answered with the latency in use for its slot, no transmit sticky
-       bit or event pulse may appear, and every ``lane_tx`` word is compared
-       at that latency plus 3. The testbench must count one take for each
-       of the seven changes.
+   * - A new ``TX_LATENCY`` taken in the first cycle after its decode in
+       which no earlier slot awaits its word, words on their way keeping the
+       old latency, and a decrease without loss with the slots stopped
+     - ``otl/tx_latency_traffic``. From 4 it writes 9 early in a frame, 2
+       while the slots stop for the old latency plus 12 cycles, 0 early in a
+       frame, 63 (taken in the cycle of the write, because no word waits at
+       latency 0), 17 and then 1 before a take (only 1 is taken), 5, and 4
+       with the slots stopped. After a slot gap one cycle shorter than the
+       latency in use nothing may be taken, and after a gap of exactly that
+       latency the new value is taken at the next slot. It ends with 12 and
+       6 taken at word-0 slots. The testbench must count one take for each
+       of the nine changes, the model may predict no missing or unexpected
+       word, and the event pulses and transmit sticky bits must match the
+       model. ``otl/tx_latency_down_stopped`` takes 8 from 17 while the
+       slots stop for the old latency plus 12 cycles, and 11 from 20 at the
+       slot after a gap of exactly the old latency, each with no slot
+       dropped. ``system/system_latency_lossless`` lowers both latencies
+       with the slots stopped.
+   * - A new ``TX_LATENCY`` taken at the next word-0 slot, counted from the
+       last ``sof`` taken
+     - ``otl/tx_latency_up`` (8 to 9, 15 and 24, each written mid-frame in
+       traffic), ``otl/tx_latency_after_sof`` (a ``sof`` 5 words early and
+       later one 3 words late, each followed by a take at the word 0 counted
+       from it), the word-0 changes of ``otl/tx_latency_traffic`` and
+       ``otl/tx_latency_down_stopped``, and the three decrease tests below.
+       Each take must be at a word-0 slot, in the same cycle as the
+       stand-in's, which must drop the same answers. An increase drops no
+       slot and sets no event. The values of the word-0 tests are 8 or
+       more, because random slot gaps leave at most three empty cycles, so
+       only a word-0 slot or a forced gap can take.
+   * - A decrease at a word-0 slot drops the slots whose words would be due
+       with or after the take slot's word, at most the old minus the new
+       latency. No word is expected and no ``lane_tx`` word sent for them,
+       the frame that the take ends is short, and the take slot's ``sof`` is
+       misplaced.
+     - ``otl/tx_latency_down`` (24 to 15, 9, 8, 16 and 8, with a slot in
+       every cycle before word 0, so exactly the old minus the new latency
+       of slots drop at each of the four decreases),
+       ``otl/tx_latency_down_gaps`` (the same values with random slot gaps,
+       at most that many dropped), ``otl/tx_latency_down_stray`` (as
+       ``otl/tx_latency_down``, with the stand-in still answering a dropped
+       slot in every cycle in which no other answer is due, and at least one
+       such answer an unexpected word), and the change from 12 to 6 of
+       ``otl/tx_latency_traffic``. After each take the model must have a
+       misplaced ``sof`` exactly when slots were dropped, and all-zero lane
+       words exactly for the 8 slots of the block row after one that the
+       short frame cut. The event pulses and transmit sticky bits must match
+       the model, and every ``lane_tx`` word is compared.
+   * - ``TX_LATENCY`` and the framer's ``CLIENT_LATENCY`` taken at the same
+       slot when both writes decode between the same two word-0 slots
+     - ``system/system_latency_change`` (both registers written in the same
+       cycle early in a frame: 4 to 10 in a clean run, 10 to 4 in traffic,
+       4 to 13 in a clean run and 13 to 7 in traffic). Both blocks must take
+       each change at the same word-0 slot and drop the same slots, from 1
+       to the old minus the new latency on a decrease. After a decrease the
+       framer must set ``LATENCY_DROP`` and the OTL block ``TX_SOF_ERROR``,
+       ``TX_STATUS`` must read the new value, and the far end's slip and
+       recovery are predicted edge by edge (`OTL tolerances and
+       readings`_). ``system/system_latency_lossless`` (10 to 4 and 13 to 7
+       with the slots stopped, 4 to 13 in traffic, each in a clean run with
+       both event bits clear).
    * - Register map, reset values, access types, PSLVERR and ``pstrb``
      - ``otl/alarm_regs``, ``otl_narrow/alarm_regs`` (``BUILD`` reads
        0x00000308)
@@ -1056,25 +1182,27 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        the cycle-0 status check of every alarm test,
        ``otl_rx_lane/reset_mid_traffic``
    * - Framer behind a block that is not aligned (stopped-line rule)
-     - ``system/system_lane_cut``
+     - ``system/system_lane_cut``, ``system/system_latency_change`` (framer
+       OOF, dLOF and dLOM while the far end realigns)
 
 OTL design review cases
 -----------------------
 
-The cases L1 to L6 of the OTL4.4 plan review and their tests are listed in
-:doc:`design_review`. The skew capacity tests (``otl/rx_skew_inside``,
-``otl/rx_skew_beyond``, ``otl/rx_skew_step_inside`` and
-``otl/rx_skew_step_beyond``) give every physical lane even gaps, so the
-skew is exactly the one applied. The lagging lane has its skew from reset,
-or one physical lane pauses while the block is aligned, so its five lanes
-fall back by the stated number of lane words. Inside the capacity 60 frames
-must pass without an alignment loss. Beyond it the block must show LOL, no
-alignment and no word for 60 frames, keep every lane number accepted, and
-set none of the block sticky bits. ``otl/alarm_stop`` and ``otl/alarm_stop_default``
-stop one physical lane for three and a half lane frame periods, and then for
-140 frame periods more than the integration count. Every alarm edge and the
-latched counts are compared with the model, and the rebuilt stream must be
-correct after the last realignment.
+The cases L1 to L6 of the OTL4.4 plan review and F1 to F6 of the review of the
+OTL4.4 fixes, with their tests, are listed in :doc:`design_review`. The skew
+capacity tests (``otl/rx_skew_inside``, ``otl/rx_skew_beyond``,
+``otl/rx_skew_step_inside`` and ``otl/rx_skew_step_beyond``) give every
+physical lane even gaps, so the skew is exactly the one applied. The lagging
+lane has its skew from reset, or one physical lane pauses while the block is
+aligned, so its five lanes fall back by the stated number of lane words.
+Inside the capacity 60 frames must pass without an alignment loss. Beyond it
+the block must show LOL, no alignment and no word for 60 frames, keep every
+lane number accepted, and set none of the block sticky bits.
+``otl/alarm_stop`` and ``otl/alarm_stop_default`` stop one physical lane for
+three and a half lane frame periods, and then for 140 frame periods more than
+the integration count. Every alarm edge and the latched counts are compared
+with the model, and the rebuilt stream must be correct after the last
+realignment.
 
 OTL tolerances and readings
 ---------------------------
@@ -1110,9 +1238,33 @@ cycle or where a reading moves in steps.
      - 8 lane words either way of the model
      - The reading moves in steps of four lane words, and the gaps move the
        lanes a few words apart.
-   * - High-skew threshold
-     - set 10 lane words above or below the skew
-     - As above.
+   * - High-skew threshold in ``otl/alarm_high_skew``
+     - set 10 lane words above or below the skew, read after the second tick
+       from the write
+     - As above, and the first tick after a write still judges the cycles
+       before it with the old threshold.
+   * - High-skew edges in the alarm tests
+     - from 4 cycles before to 9 cycles after the model's tick, and an edge
+       that only some timing candidates give is optional
+     - The specification gives neither the phase of the write rotation
+       against the model's cycles nor the delay from ``lane_rx`` to the
+       compares. The model decides each tick for every candidate: the four
+       slot phases, a collected window that ends from 20 cycles before to 2
+       cycles after the tick and is within 2 cycles of the period in length,
+       and a threshold compare from 8 cycles before to 28 cycles after the
+       model's cycle.
+   * - High-skew clear in ``otl/alarm_skew_ticks``
+     - from the first period that some slot phase reads at or below the
+       clear level to the first that every phase does, or one tick later
+       when that tick is in doubt
+     - A reading that only some phases give leaves the period in doubt. In
+       the steady stretches no tick may be in doubt and no edge may come.
+   * - Skew readings in the ``otl_deskew`` high-skew tests
+     - one chunk either way of the lead with shared gaps (two chunks when
+       the lead is not a multiple of 4 lane words), five chunks with jitter
+     - The write rotation swings a reading by one chunk, and jitter moves
+       the lanes further apart. With jitter only the rule is checked, and
+       the edges are not counted.
    * - LOL after a duplicate number or OOLLM (``tb_otl_deskew``)
      - within 3 cycles
      - The specification gives two cycles and one.
@@ -1130,9 +1282,37 @@ cycle or where a reading moves in steps.
        offset to the model's period, taken from the first one seen. Their
        cycle is then exact and no window applies to them. Every latch is
        also compared with the block's own checked pulses.
+   * - OOR in ``otl/alarm_flywheel_lost_one`` and
+       ``otl/alarm_flywheel_lost_two``
+     - at the fifth counted lane frame after the restore, less the stopped
+       periods of the lane up to its first word after the restore
+     - The idle run of the lane lasts until its first word, so a stopped
+       period can still end after the restore, and each stopped period
+       counts toward OOR as one lane frame.
+   * - Realignment in the flywheel tests
+     - within the recovery bound of :doc:`specification`, counted from the
+       cycle after the last dropped word, or from the wrong acceptance in
+       ``otl/alarm_flywheel_wrong_accept``
+     - From those cycles every lane carries clean lane frames.
+   * - Period tick after a new ``PERIOD`` in ``otl/alarm_frame_ctrl``
+     - the first tick within 2,048 cycles at any count, the next three
+       exactly ``PERIOD`` apart, with the alarm checker off from the first
+       new value
+     - A new ``PERIOD`` moves the tick away from the model's, and the
+       specification gives no phase for the first tick after a write.
    * - Lane cut in ``tb_system``
      - the bounds of ``dv/system/tb/README.md``
      - The bank fill at the cut is not known.
+   * - Far end after a lossy decrease in ``tb_system``
+     - the bounds of ``dv/system/tb/README.md``. OOF of each position from
+       the arrival of lane word d + 1 of its fifth slipped FAS frame to that
+       of word d + 3, plus 4 cycles, where d is the number of dropped slots,
+       and the block aligned within two frame periods of the last IR.
+     - The check of a slipped lane frame falls on lane word d + 2 or d + 3,
+       and the start row follows within the skew spread. Each position must
+       count exactly five FAS errors up to its OOF. Its LLM and MFAS errors,
+       OOLLM and OOMFAS are not predicted, and neither is the far-end framer
+       until its line stops.
 
 Four readings of the specification were chosen by the testbenches.
 
@@ -1153,11 +1333,13 @@ Four readings of the specification were chosen by the testbenches.
   period that declares OOF, as the framer's reference model does, and it
   accepts both readings of a tick in the cycle of the edge that starts an
   integration.
-* ``tb_otl`` takes a slot's word as awaited up to and including the cycle
-  in which it is due, so a new ``TX_LATENCY`` is taken at the earliest in
-  the cycle after the last word due under the old one. This follows from
-  :doc:`interface`, where a take with the slots running waits for a gap of
-  at least the old latency.
+* The take tracker of ``tb_otl`` holds a written ``TX_LATENCY`` from the
+  cycle of the write's PREADY, drops the latest slots first, and counts
+  word 0 from the last ``sof`` taken. A ``sof`` taken in the cycle of a
+  slot that decides a pending take fails the test when the two readings of
+  its count would take at different slots. No test makes the two meet on
+  one slot. The stand-in counts word 0 by its own frame index, and every
+  word-0 take must fall in the same cycle in both.
 
 OTL cover points
 ----------------
@@ -1266,7 +1448,35 @@ checks are not made.
 * The FEC models of ``tb_system`` never correct or report anything, and
   ``tb_system`` prints ``LANE_SKEW`` without comparing it.
 * The proofs run at a small size. The deskew proof leaves the bank read data
-  free, and neither proof covers the alarms or the integrations.
+  free, and neither proof covers the alarms or the integrations. The
+  harnesses read the RTL with ``SYNTHESIS`` defined, so the assertions of
+  ``bdo_otl_rx_lane`` on acceptance from an LLM in sequence are checked in
+  simulation only.
+* ``otl_rx_lane/lost_frames_1``, ``otl_rx_lane/lost_frames_2``,
+  ``otl_rx_lane/llm_offset_lock`` and ``otl_rx_lane/llm_confirm_error`` were
+  written together with the RTL that they test.
+* In ``tb_otl`` every lost-lane-frame case includes stopped periods. A lane
+  that loses whole lane frames with no stopped period is covered only by
+  ``otl_rx_lane/lost_frames_1`` and ``otl_rx_lane/lost_frames_2``.
+* The recovery bound is checked only in the reset configuration at the
+  nominal rate, with random gaps and up to 20 lane words of skew, and each
+  flywheel test runs one listed seed. Five consecutive LLMs of 240 or more
+  in IR, LLM errors mixed with FAS errors during recovery, and errors on
+  several lanes at once are not tested.
+* The transmitter and the stand-in follow one model of the take rule. No
+  test decodes a write in or just before a word-0 slot, takes at word 0
+  with an old latency below 4, lowers the latency to 0 at word 0, or puts a
+  ``sof`` and a take on the same slot. Transmit events are compared with the
+  model by count, not by cycle.
+* In the system tests the far-end framer is not predicted between the slip
+  and OTL OOL, and ``client_rx`` is not checked until the chain has settled
+  after the realignment. Only slips of 5 and 6 lane words are run, and the
+  cases in which the framer takes a new latency alone are not tested.
+* The edge window and timing candidates of the high-skew model are wide.
+  In ``tb_otl`` the clear of high skew on an alignment loss is exercised
+  only by ``otl/alarm_high_skew``, and ``otl/alarm_frame_ctrl`` holds the
+  first period after a legal ``PERIOD`` write only to a 2,048-cycle
+  bound.
 
 ********
 Coverage
