@@ -513,8 +513,9 @@ release, with the requirements and the rule text.
        chunk, and successive ticks sample every phase of it, because 467 mod
        4 is 3.
      - The decision uses the skews of every cycle of the period.
-     - ``otl_deskew/high_skew_swing`` and
-       ``otl_deskew/high_skew_swing_jitter``.
+     - ``otl_deskew/high_skew_swing``,
+       ``otl_deskew/high_skew_swing_jitter``, ``otl/alarm_skew_ticks`` and
+       ``otl/alarm_skew_ticks_low``.
    * - F4
      - low
      - A skew excursion above the threshold shorter than a period was
@@ -536,10 +537,12 @@ release, with the requirements and the rule text.
        The first write is refused and the second makes 511.
      - None in the RTL. :doc:`interface` says to write both bytes in one
        access.
-     - The assertions of ``bdo_otl_regs`` check in every simulation of the
-       block that a write that would leave ``PERIOD`` at 0 is refused with
-       PSLVERR and leaves ``FRAME_CTRL`` unchanged. No listed test makes such
-       a write on purpose.
+     - ``otl/alarm_frame_ctrl``, which makes such writes with full and
+       partial byte strobes (among them the high byte of 256 written as 0),
+       and the random writes of ``otl/alarm_regs``. The assertions
+       of ``bdo_otl_regs`` also check in every simulation of the block that
+       a write that would leave ``PERIOD`` at 0 is refused with PSLVERR and
+       leaves ``FRAME_CTRL`` unchanged.
 
 The review also found points that the rule text left unstated. The take
 point in :doc:`interface` now states that a slot whose word is due in the
