@@ -9,7 +9,8 @@ SystemVerilog on one core clock of 2.5 ns and written for the ASAP7 flow:
   the OTU4 over 20 logical lanes on four physical lanes.
 
 The ID registers of both blocks read release 1.1. Release 1.1 is not closed
-yet: the OTL block has not been laid out (see the known issues).
+yet: three of the OTL block's six units have not been laid out (see the
+known issues).
 
 Each block has its own package, configuration struct, register block and C
 header. They share the reset synchronizer, clock-gate and RAM wrappers.
@@ -231,9 +232,9 @@ after each step in turn.
 | line and branch coverage of the OTL units | rx_lane, rx_timer, rx_reorder, rx_deskew and tx 100% and 100%; regs 99.7% and 98.9% | `make coverage` |
 | mutants (deliberate test bugs), 30 rows across the OTL units, half in control logic | 27 killed, 1 proved equivalent with eqy (M052), 2 waived with their reasons (M046, M059) | `make mutants` |
 | netlist simulation, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start | passes: 23 frames (9,539 words) compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
-| layout of the frame timer unit alone, as a check of the layout config | 848 standard cells, 747 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,270.5 and +50.4 ps (WC), +1,395.6 and +49.3 ps (BC); recovery and removal +1,270.5 and +59.5 ps (WC), +1,395.6 and +53.9 ps (BC) | `make pnr-otl OTL_UNITS=bdo_otl_rx_timer` |
-| layout of one receive lane unit alone, as a check of the layout config | 2,331 standard cells, 2,133 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,301.1 and +63.8 ps (WC), +1,405.7 and +39.6 ps (BC); recovery and removal +1,301.1 and +63.8 ps (WC), +1,405.7 and +50.5 ps (BC); 268.3 um2 at 43.0% | `make pnr-otl OTL_UNITS="bdo_otl_rx_lane bdo_otl_regs"` |
-| layout of the register unit alone with its two 64x20 macros, as a check of the layout config | 4,985 standard cells and 2 macros, 5,161 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,042.5 and +30.3 ps (WC), +1,281.1 and +8.2 ps (BC); recovery and removal +1,042.5 and +41.0 ps (WC), +1,281.1 and +46.4 ps (BC); 718.3 um2 at 45.9% | `make pnr-otl OTL_UNITS="bdo_otl_rx_lane bdo_otl_regs"` |
+| layout of the frame timer unit | 848 standard cells, 747 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,270.5 and +50.4 ps (WC), +1,395.6 and +49.3 ps (BC); recovery and removal +1,270.5 and +59.5 ps (WC), +1,395.6 and +53.9 ps (BC); 99.6 um2 at 44.3% | `make pnr-otl OTL_UNITS=bdo_otl_rx_timer` |
+| layout of one receive lane unit | 2,214 standard cells, 2,068 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,317.7 and +56.9 ps (WC), +1,414.4 and +39.6 ps (BC); recovery and removal +1,317.7 and +56.9 ps (WC), +1,414.4 and +51.7 ps (BC); 254.4 um2 at 42.8% | `make pnr-otl OTL_UNITS=bdo_otl_rx_lane` |
+| layout of the register unit with its two 64x20 macros | 4,949 standard cells and 2 macros, 5,124 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,000.8 and +35.4 ps (WC), +1,254.2 and +20.5 ps (BC); recovery and removal +1,000.8 and +46.8 ps (WC), +1,254.2 and +48.0 ps (BC); 713.4 um2 (594.3 standard cells) at 45.7% | `make pnr-otl OTL_UNITS=bdo_otl_regs` |
 
 The reorder's area is the 20 x 20 crossbar of lane words with their tags and
 the gather and hold flops of every lane. The transmitter's is its two block
@@ -294,13 +295,17 @@ Both blocks:
 
 OTL4.4 block:
 
-- The block has not been laid out. At about 108,000 cells it is laid out
-  unit by unit (`make pnr-otl`), one receive lane standing for the 20. Only
-  the frame timer, one receive lane and the register unit have been run
-  through that flow so far, as checks of the config; the reorder, deskew and
-  transmitter units, about 70,000 of the cells, have not. The unit budgets of 500 ps in and out do not add up to the clock
-  period, so a path from one unit into the next is timed whole only before
-  placement, and the top's wiring and reset synchronizer are not laid out.
+- The block is laid out unit by unit (`make pnr-otl`), one receive lane
+  standing for the 20, because it synthesizes to about 108,000 cells. On the
+  current RTL the frame timer, one receive lane and the register unit are
+  placed and routed with every check met. The reorder, deskew and
+  transmitter units are not yet laid out: the reorder's first run was
+  stopped in detailed routing after about two hours with 16,366 router
+  violations left after its first iteration, and the transmitter and deskew
+  runs had not finished routing. The unit budgets of 500 ps in and out do
+  not add up to the clock period, so a path from one unit into the next is
+  timed whole only before placement, and the top's wiring and reset
+  synchronizer are not laid out.
 - A lower `TX_LATENCY` taken in traffic drops up to the old minus the new
   latency of slots with their lane words, as the framer drops their words, so
   every logical lane slips at the far end, which is out of alignment for
