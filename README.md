@@ -302,10 +302,11 @@ OTL4.4 block:
   standing for the 20, because it synthesizes to about 108,000 cells. On the
   current RTL the frame timer, one receive lane and the register unit are
   placed and routed with every check met. The reorder, deskew and
-  transmitter units are not yet laid out: the reorder's first run was
-  stopped in detailed routing after about two hours with 16,366 router
-  violations left after its first iteration, and the transmitter and deskew
-  runs had not finished routing. The unit budgets of 500 ps in and out do
+  transmitter units are not yet laid out. Their first runs on this RTL were
+  stopped in detailed routing, on a machine shared with test runs: the
+  reorder after about two hours, with 16,366 router violations left after
+  the first router iteration, and the transmitter and deskew during their
+  first router iteration (placement, clock tree and global routing done). The unit budgets of 500 ps in and out do
   not add up to the clock period, so a path from one unit into the next is
   timed whole only before placement, and the top's wiring and reset
   synchronizer are not laid out.
