@@ -328,6 +328,13 @@ OTL4.4 block:
   is within one chunk below `HIGH_SKEW` can keep it declared, and a
   `HIGH_SKEW` below 4 declares it on any link. The testbenches compare the
   skew only to that step.
+- The lane error counters take at most one pulse of each kind per position
+  while the scanner has not yet added the previous one, which takes up to
+  about 190 cycles. A stopped period followed within that time by the first
+  counted lane frame after the lane resumes therefore counts one FAS, LLM
+  and MFAS error instead of two. `otl/alarm_flywheel_lost_one` (seed 3) meets
+  this case, fails on the register unit's assertion, and is listed in
+  `dv/tests/known_failures.txt`.
 - The deskew's receive latency share of 24 cycles is argued in the
   specification and seen in simulation (at most 22), not proved. The 110-word
   overflow point once aligned was measured with shared and back-to-back gaps
