@@ -329,8 +329,9 @@ OTL4.4 block:
   `HIGH_SKEW` below 4 declares it on any link. The testbenches compare the
   skew only to that step.
 - The lane error counters take at most one pulse of each kind per position
-  while the scanner has not yet added the previous one, which takes up to
-  about 190 cycles. A stopped period followed within that time by the first
+  while the scanner has not yet added the previous one (up to one scanner
+  pass over the 60 counters, longer during a latch walk; the bound was
+  reasoned from the RTL, not measured). A stopped period followed within that time by the first
   counted lane frame after the lane resumes therefore counts one FAS, LLM
   and MFAS error instead of two. `otl/alarm_flywheel_lost_one` (seed 3) meets
   this case, fails on the register unit's assertion, and is listed in
