@@ -1424,8 +1424,14 @@ all ones is 255 (``otl_narrow/alarm_counter_saturation``).
 OTL known gaps
 --------------
 
-No OTL test is listed in ``dv/tests/known_failures.txt``. The following
-checks are not made.
+One OTL test is listed in ``dv/tests/known_failures.txt``.
+``otl/alarm_flywheel_lost_one`` (seed 3) fails on the register unit's
+assertion ``a_pending_free``. The lane resumes right after a stopped period,
+and the first counted lane frame after it comes while the scanner still holds
+the stopped period's pulses, so the register unit would count each kind of
+error once instead of twice.
+
+The following checks are not made.
 
 * The latency of the words that leave while corruption is expected is not
   checked (see `OTL tolerances and readings`_).
