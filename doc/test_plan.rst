@@ -1429,7 +1429,9 @@ One OTL test is listed in ``dv/tests/known_failures.txt``.
 assertion ``a_pending_free``. The lane resumes right after a stopped period,
 and the first counted lane frame after it comes while the scanner still holds
 the stopped period's pulses, so the register unit would count each kind of
-error once instead of twice.
+error once instead of twice. This happens in the coverage build that
+``.ci/run`` uses. The plain build draws other random values, and there the
+test passes.
 
 The following checks are not made.
 

@@ -334,8 +334,9 @@ OTL4.4 block:
   reasoned from the RTL, not measured). A stopped period followed within that time by the first
   counted lane frame after the lane resumes therefore counts one FAS, LLM
   and MFAS error instead of two. `otl/alarm_flywheel_lost_one` (seed 3) meets
-  this case, fails on the register unit's assertion, and is listed in
-  `dv/tests/known_failures.txt`.
+  this case in the coverage build that `.ci/run` uses, fails there on the
+  register unit's assertion, and is listed in `dv/tests/known_failures.txt`.
+  In the plain build its random draws differ and it passes.
 - The deskew's receive latency share of 24 cycles is argued in the
   specification and seen in simulation (at most 22), not proved. The 110-word
   overflow point once aligned was measured with shared and back-to-back gaps
