@@ -32,7 +32,7 @@ First review
      - severity
      - failing case
      - fix
-     - covered by
+     - test
    * - R1
      - high
      - The transmit prefetch for frame N+1 was issued at f = 204 and overwrote
@@ -236,7 +236,7 @@ the requirements and the plan and its area-rework section.
      - severity
      - failing case
      - fix
-     - covered by
+     - test
    * - A1
      - high
      - Software writes 0x80 to SM's sticky register. Its read-modify-write
@@ -302,8 +302,10 @@ Review of the OTL4.4 plan
 -------------------------
 
 The OTL4.4 plan was reviewed in the same way before design work, with the
-requirements, the plan and the framer's conventions and ports. The review
-confirmed the bank arithmetic. The five chunks of every output word fall in
+requirements, the plan and the framer's conventions and ports. The bank
+arithmetic was checked by reasoning in the review, and at 3 block rows a frame
+and 2 blocks a lane by the deskew proof of ``make formal``. The five chunks of
+every output word fall in
 five different banks, also at block-row and frame boundaries and at the LLM
 wrap, and each bank takes 0.5 writes per cycle. ``B mod 16`` runs on at the
 wrap because 12,240 is 765 x 16. The plan now includes the fixes of L1 to
@@ -312,7 +314,8 @@ review did not have.
 
 Tests of the OTL testbench are named ``otl/name``, those of the system
 testbench ``system/name``, and unit and harness tests ``unit/name``, as in
-:doc:`test_plan`. All of them run in the default configuration.
+:doc:`test_plan`. They run in the default configuration, except
+``otl_narrow/name``, which is a test of the build with 8-bit error counters.
 
 .. list-table::
    :header-rows: 1
@@ -322,7 +325,7 @@ testbench ``system/name``, and unit and harness tests ``unit/name``, as in
      - severity
      - failing case
      - fix or reason for none
-     - covered by
+     - test
    * - L1
      - high
      - Physical lane 2 stops delivering words. Its five positions check the
@@ -383,8 +386,11 @@ testbench ``system/name``, and unit and harness tests ``unit/name``, as in
      - The scoreboard of ``tb_otl`` measures this latency on every word of
        every receive test and requires under 40 cycles, and
        ``tb_otl_deskew`` requires at most 24 cycles from its inputs.
-       ``otl/rx_skew_sweep`` makes each logical lane in turn lag or lead the
-       others by 126 to 128 lane bytes, ``otl/rx_lane_hold`` holds the
+       ``otl/rx_skew_sweep`` takes each logical lane in turn in 20 steps.
+       In 15 of them that lane lags the least delayed lane, or leads every
+       other lane, by 126 to 128 lane bytes. Every fourth step gives the
+       other lanes random delays of at most 128 lane bytes instead.
+       ``otl/rx_lane_hold`` holds the
        physical lane of a lagging lane for 30 cycles, and
        ``otl/alarm_high_skew`` puts one lane 40 and then 72 lane words
        behind. At the reorder input, unit tests ``otl_deskew/lagging_lane``
@@ -414,9 +420,13 @@ testbench ``system/name``, and unit and harness tests ``unit/name``, as in
        ``otl/alarm_lol_default``, ``otl/alarm_high_skew_small``,
        ``otl/alarm_high_skew``, ``otl/alarm_regs`` and ``otl/alarm_irq``.
        High skew is checked at thresholds of 6 to 82 lane words and at its
-       reset value of 63. The counters are
-       compared with the model only at strobes away from lane frame
-       decisions, and they are never driven to saturation.
+       reset value of 63. ``otl/alarm_latch_stop`` places latches from 2
+       cycles before to 2 cycles after the error pulses of a stopped lane,
+       and ``otl/mut_counter_carry`` from 1 cycle before to 2 cycles after.
+       Each of their latches must equal the model's, and the model's latch
+       must be exact. ``otl_narrow/alarm_counter_saturation`` gives error
+       counts one below, at and one above all ones (255) in one interval,
+       and the counts of the next interval must start from zero.
    * - L5
      - rejected
      - While not aligned, ``otu_rx`` carries no words, so the framer behind
@@ -440,20 +450,24 @@ testbench ``system/name``, and unit and harness tests ``unit/name``, as in
        ``otu_tx`` words and their ``sof`` from the FEC model.
        ``otl/tx_sof_early`` and ``otl/tx_sof_late`` send one ``sof`` 5 words
        early or 3 words late and expect ``TX_SOF_ERROR`` alone with one event
-       pulse. The lane words from that ``sof`` to the next full block row are
-       not compared.
+       pulse. Every ``lane_tx`` word of these tests is compared with the
+       model, and after the row that the early or late ``sof`` cuts short
+       the model must give exactly the 8 slots of the next block row
+       all-zero words.
 
 The review also raised three points that :doc:`specification` now states.
 
 * The usable skew includes the difference between the physical lanes' gap
   patterns, because a gearbox that holds one lane's words longer adds to that
   lane's skew. The specification gives 128 lane bytes with a gap difference
-  of up to 32 lane bytes. ``otl/rx_skew_sweep`` applies that skew with gap
-  bursts that keep the physical lanes within the gap difference.
+  of up to 32 lane bytes. ``otl/rx_skew_sweep`` applies that skew in 15 of
+  its 20 steps, with gap bursts that keep the physical lanes within the gap
+  difference.
 * The transmit drain is fixed relative to the slot only as the response
   latency plus a constant, which the specification gives as 3 cycles.
   ``otl/tx_latency_sweep`` finds the same constant at five latencies, and
-  the system tests check ``TX_LATENCY`` + 3 on every word.
+  the system tests check ``TX_LATENCY`` (``TX_CTRL.LATENCY``) + 3 on every
+  word.
 * It was not settled whether a far end's FEC covers OA2 or the LLM in the
   sixth FAS byte, so restoring OA2 is a configuration bit (``RESTORE`` of
   ``LLM_CTRL``). ``otl/rx_llm_restore_on``, ``otl/rx_llm_restore_off``,
@@ -476,7 +490,7 @@ release, with the requirements and the rule text.
      - severity
      - failing case
      - fix or reason for none
-     - covered by
+     - test
    * - F1
      - high
      - The framer and the OTL block take a new latency at different slots
@@ -489,9 +503,12 @@ release, with the requirements and the rule text.
        framer, and the framer's ports are kept as they are. The conditions
        for a common take are stated in :doc:`interface`.
      - ``system/system_latency_change`` and
-       ``system/system_latency_lossless`` write both registers in the same
-       cycle early in a frame, with client latencies of 4 and more. The
-       mismatched cases are not tested.
+       ``system/system_latency_lossless`` start both register writes in the
+       same cycle, with client latencies of 4, 7, 10 and 13. In traffic the
+       writes start once the framer's slots have passed a random word from
+       20 to 300 of the frame's 408, and otherwise the slots are stopped
+       for more than the old ``TX_LATENCY``. The mismatched cases are not
+       tested.
    * - F2
      - medium
      - A lower ``TX_LATENCY`` in traffic drops up to as many slots as the
@@ -521,7 +538,10 @@ release, with the requirements and the rule text.
      - A skew excursion above the threshold shorter than a period was
        missed. A step beyond the capacity overflows within about 70 cycles.
      - As F3.
-     - ``otl_deskew/high_skew_excursion``.
+     - ``otl_deskew/high_skew_excursion``. That a step beyond the capacity
+       overflows within about 70 cycles is reasoned, not tested.
+       ``otl/rx_skew_step_beyond`` and ``otl_deskew/overflow_stop`` only
+       require exactly one alignment loss after such a step.
    * - F5
      - low
      - A two-bit error in the accepting lane frame's LLM that keeps the lane
@@ -529,8 +549,9 @@ release, with the requirements and the rule text.
        The lane's words then carried tags 1,020 blocks off for about six
        lane frames.
      - Acceptance needs an LLM in sequence with the previous one.
-     - ``otl_rx_lane/llm_confirm_error``, and the assertions of
-       ``bdo_otl_rx_lane`` that every acceptance has an LLM in sequence.
+     - ``otl_rx_lane/llm_confirm_error``, and the assertion
+       ``a_accept_in_sequence`` of ``bdo_otl_rx_lane`` that every acceptance
+       has an LLM in sequence.
    * - F6
      - low
      - ``PERIOD`` written byte by byte, high byte first, from 256 to 255.
@@ -540,7 +561,8 @@ release, with the requirements and the rule text.
      - ``otl/alarm_frame_ctrl``, which makes such writes with full and
        partial byte strobes (among them the high byte of 256 written as 0),
        and the random writes of ``otl/alarm_regs``. The assertions
-       of ``bdo_otl_regs`` also check in every simulation of the block that
+       ``a_zero_period_refused`` and ``a_frame_write_nonzero`` of
+       ``bdo_otl_regs`` also check in every simulation of the block that
        a write that would leave ``PERIOD`` at 0 is refused with PSLVERR and
        leaves ``FRAME_CTRL`` unchanged.
 
