@@ -2,7 +2,8 @@
 Test plan
 =========
 
-Beidaihe-OTN is verified in simulation by the testbenches of both blocks, by
+Beidaihe-OTN is tested in simulation by the testbenches of both blocks
+(``make test``, run by ``.ci/run``), and checked by
 SymbiYosys proofs of five units, by a Rumur model of the OTL deskew and by a
 coverage run that ties the tests to the code. Every test is self-checking.
 Expected values come from models written from :doc:`specification`, never
@@ -965,8 +966,11 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        ``otl_deskew/restore_off``, ``otl/tx_loopback_no_restore``, the
        framer's FAS check in the system tests
    * - Usable skew of 64 lane words with a gap difference of 16
-     - ``otl/rx_skew_sweep`` (each logical lane in turn lags or leads the
-       others by 126 to 128 lane bytes, mixed gaps up to 100 ppm),
+     - ``otl/rx_skew_sweep`` (in 15 of its 20 steps one logical lane in
+       turn lags the least delayed lane, or leads every other lane, by 126
+       to 128 lane bytes, and every fourth step gives the other lanes random
+       delays of at most 128 lane bytes instead, with mixed gaps up to 100
+       ppm),
        ``otl/rx_ppm_random``, ``otl/rx_ppm_clustered``,
        ``otl/rx_ppm_back_to_back``, ``otl/rx_ppm_even``,
        ``otl/rx_ppm_drain`` and ``otl/rx_ppm_mixed`` (delays up to 64 lane
@@ -1076,11 +1080,13 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        words. ``otl/tx_sof_row_early`` and ``otl/tx_sof_row_late`` cut no
        row, so the row before the ``sof`` is sent and no slot takes all-zero
        words.
-   * - ``lane_tx`` exactly ``TX_LATENCY`` + 3 cycles after its slot
+   * - ``lane_tx`` exactly ``TX_LATENCY`` (``TX_CTRL.LATENCY``) + 3 cycles
+       after its slot
      - ``otl/tx_latency_sweep`` (a constant depth at latencies 0, 1, 17, 63
        and 5), ``otl/tx_latency_traffic``, the per-word check of ``tb_otl``
-       with the latency in use for each slot, the system tests (13 + 3 on
-       every word)
+       with the latency in use for each slot, the system tests
+       (``TX_LATENCY`` + 3 on every word, at 13 and, in the latency tests,
+       also at 16, 19 and 22)
    * - A new ``TX_LATENCY`` taken in the first cycle after its decode in
        which no earlier slot awaits its word, words on their way keeping the
        old latency, and a decrease without loss with the slots stopped
@@ -1415,7 +1421,7 @@ cover module follows them from ``one_second`` with the latch rules of
      - An APB access phase in cycle 0 after a reset
 
 A 16-bit counter of the default build reaches all ones only after 65,535
-counted lane frames with its error, which is at least 535 million cycles at
+counted lane frames with its error, which is about 535 million cycles at
 one lane word a cycle. A stopped lane does not shorten this, because it
 gives at most five errors of each kind before OOF ends the count.
 ``c_counter_read_saturated`` is therefore reached in the narrow build, where
@@ -1521,7 +1527,8 @@ these cases:
   not planned.
 
 A listed known failure does not fail the target, but its data is left out
-and the report names it. The list is empty at present. The figures of the
+and the report names it. The list holds one OTL test at present
+(see `OTL known gaps`_). The figures of the
 last run are in the results table of the README.
 
 Verilator places one counter on every basic block. We count from these
