@@ -116,8 +116,8 @@ Features:
   framer first and the OTL4.4 block after it.
 - `doc/interface.rst`: ports, reset, register maps, RAM window and the outcome
   of colliding requests of both blocks.
-- `doc/design_review.rst`: review findings of both plans and the tests that
-  cover them.
+- `doc/design_review.rst`: review findings of both plans with their tests,
+  and the cases that those tests leave out.
 - `doc/test_plan.rst`: testbenches, tests, proofs and coverage of both blocks.
 
 ## Running
@@ -218,10 +218,10 @@ after each step in turn.
 | figure | value | measured by |
 |---|---|---|
 | lane words taken | every word in its cycle, each physical lane gapped on its own (random, clustered, back-to-back, mixed) up to 100 ppm fast | `make test` (otl/rx_ppm_*) |
-| skew between logical lanes, target at least 126 lane bytes (180 ns) | the exact stream word for word with 126 to 128 lane bytes of skew, each lane in turn leading or lagging, random lane maps, bit offsets and gaps; 160 lane bytes from reset and 220 after a step while aligned in the capacity tests | `make test` (otl/rx_skew_sweep, otl/rx_skew_inside, otl/rx_skew_step_inside) |
-| skew beyond the capacity | no word, one alignment loss event and LOL, held for 60 frames | `make test` (otl/rx_skew_beyond, otl/rx_skew_step_beyond) |
-| receive latency, from the cycle in which the word and every earlier word have all their lane words, target under 40 cycles | 8 to 25 cycles over every word of the otl/rx_* and otl/alarm_* tests | `make test` (every otl/rx_* test checks each word) |
-| transmit latency, lane_tx_slot to lane_tx | `TX_LATENCY` + 3 cycles under every slot pattern, checked for every word against the latency in use | `make test` (otl/tx_striping_*, otl/tx_latency_sweep, otl/tx_latency_traffic) |
+| skew between logical lanes, target at least 126 lane bytes (180 ns) | the exact stream word for word with 126 to 128 lane bytes of skew in 15 of the sweep's 20 steps (each lane in turn leading or lagging) and random skews of at most 128 lane bytes in the other 5, random lane maps, bit offsets and gaps; 160 lane bytes from reset and 220 after a step while aligned in the capacity tests | `make test` (otl/rx_skew_sweep, otl/rx_skew_inside, otl/rx_skew_step_inside) |
+| skew beyond the capacity | LOL, no alignment and no word over the 60 frames held; a step while aligned (otl/rx_skew_step_beyond) first gives exactly one alignment loss | `make test` (otl/rx_skew_beyond, otl/rx_skew_step_beyond) |
+| receive latency, from the cycle in which the word and every earlier word have all their lane words, target under 40 cycles | 8 to 25 cycles over every word outside expected corruption in the otl/rx_* and otl/alarm_* tests | `make test` (otl/rx_* and otl/alarm_*, each such word checked) |
+| transmit latency, lane_tx_slot to lane_tx | `TX_LATENCY` (`TX_CTRL.LATENCY`) + 3 cycles under every slot pattern, checked for every word against the latency in use | `make test` (otl/tx_striping_*, otl/tx_latency_sweep, otl/tx_latency_traffic) |
 | realignment after a lane loses one or two whole lane frames, or accepts an LLM off by a multiple of 20, target within 7 lane frames and 2 frame periods (66,314 cycles at the nominal rate) | aligned within the target, then the exact stream word for word; an isolated errored LLM moves no data | `make test` (otl/alarm_flywheel_*) |
 | high skew | at most one edge per frame period, each at the model's tick, with the skew held at, one chunk above and one chunk below the threshold, and after excursions shorter than a period | `make test` (otl/alarm_skew_ticks*, otl_deskew/high_skew_*) |
 | a new `TX_LATENCY` in traffic, written together with the framer's `CLIENT_LATENCY` | taken at the slot of word 0 in both blocks; an increase loses nothing; a decrease drops exactly the predicted slots, and the far end realigns within the predicted bounds and then carries the exact stream | `make test` (otl/tx_latency_*, system/system_latency_*) |
@@ -231,7 +231,7 @@ after each step in turn.
 | deskew model | no read before write or after overwrite, frame order, no loss within the capacity; 5,740 states at 3 lanes, 4 blocks a lane | `make model` |
 | total cell area | 16,460.2 um2 (14,000.2 standard cells, 2,460.0 macros), 107,806 cells | `make synth` |
 | worst setup slack at 2.5 ns, slow corner, before placement | +1,077.8 ps; the released-reset data paths +1,578.5 ps | `make synth` |
-| area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,846.2 um2 (38,553 cells); reorder 3,864.8 (33,435); deskew 3,925.4 with its ten 64x64 banks (15,238); transmitter 3,691.5 (22,455); registers 627.1 with the two 64x20 counter macros (3,611); frame timer 92.3 (648) | `make synth` |
+| area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,846.2 um2 (38,553 cells); reorder 3,864.8 (33,435); deskew 3,925.4 with its ten 64x64 banks (15,238); transmitter 3,691.5 (22,455); registers 627.1 with the two 64x20 counter macros (3,611); frame timer 92.3 (648). These come from the run with the hierarchy kept, so they do not add up to the flat total above | `make synth` |
 | line and branch coverage of the OTL units | rx_lane, rx_timer, rx_reorder, rx_deskew and tx 100% and 100%; regs 99.7% and 98.9% | `make coverage` |
 | mutants (deliberate test bugs), 29 rows across the OTL units, half in control logic (M066's line went with the new transmit take rule, and no row replaces it) | 26 killed, 1 proved equivalent with eqy (M052), 2 waived with their reasons (M046, M059) | `make mutants` |
 | netlist simulation of the RTL before the lane recovery, high skew, frame period and transmit latency changes, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start; not yet repeated on the current netlist | passes: 23 frames (9,539 words) compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
