@@ -13,6 +13,7 @@ import bdo_otl_pkg::*;
 `include "tests/alarm_reset.svh"
 `include "tests/alarm_skew_ticks.svh"
 `include "tests/alarm_frame_ctrl.svh"
+`include "tests/alarm_counter_burst.svh"
 
 `define BDO_ALARM_TEST(CLASS) begin CLASS test = new(name, vif, cfg); return test; end
 
@@ -36,6 +37,8 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_reset": `BDO_ALARM_TEST(alarm_reset)
     "alarm_skew_ticks", "alarm_skew_ticks_low": `BDO_ALARM_TEST(alarm_skew_ticks)
     "alarm_frame_ctrl": `BDO_ALARM_TEST(alarm_frame_ctrl)
+    "alarm_counter_burst_resume", "alarm_counter_burst_period", "alarm_counter_burst_all":
+    `BDO_ALARM_TEST(alarm_counter_burst)
     default: return null;
   endcase
 endfunction

@@ -1,0 +1,400 @@
+// Error pulses of one kind on one position that come close together.
+
+// CHECKER ACROSS A NEW PERIOD
+// The design's first tick after a FRAME_CTRL write may come at any count. From
+// the write until that tick the period tick is not compared. In the cycle of
+// that tick the model takes the new period, restarted there, and the tick
+// offset is learned again within the usual bound.
+class burst_alarm_checker extends bdo_otl_alarm_checker;
+  bit          relearn;
+  int unsigned new_period;
+  longint      relearned_at = -1;
+
+  function new(input virtual bdo_otl_tb_if vif, input bdo_otl_env env,
+               input bdo_otl_alarm_model model);
+    super.new(vif, env, model);
+  endfunction
+
+  virtual function void sample(input longint cycle);
+    if (!relearn || !active) begin
+      super.sample(cycle);
+      return;
+    end
+    if (cycle < env.accept_from || !checking) return;
+    model.step(cycle, vif.lane_rx, vif.one_second);
+    collect(cycle);
+    check_signals(cycle);
+    check_pulses(cycle);
+    check_stop_ticks(cycle);
+    if (vif.period_tick) begin
+      model.frame_period = new_period;
+      model.period_count = 0;
+      model_ticks.delete();
+      tick_offset  = NO_OFFSET;
+      relearn      = 0;
+      relearned_at = cycle;
+    end
+    check_numbers(cycle);
+    track_latches(cycle);
+    track_sticky(cycle);
+    check_irq(cycle);
+  endfunction
+
+  // Stop ticks as the base checker holds them
+  function void check_stop_ticks(input longint cycle);
+    for (int phy = 0; phy < PHY_LANES; phy++) begin
+      if (model.idle[phy] == 0 && !vif.lane_rx[phy].valid) model_stops[phy].push_back(cycle);
+      if (vif.stop_tick[phy]) begin
+        longint offset;
+        if (model_stops[phy].size() == 0)
+          fail($sformatf(
+               "stop_tick of physical lane %0d at cycle %0d with no stopped period", phy, cycle));
+        offset = cycle - model_stops[phy].pop_front();
+        if (stop_offset == NO_OFFSET) stop_offset = offset;
+        else if (offset != stop_offset)
+          fail($sformatf(
+               "stop_tick of physical lane %0d %0d cycles from the model's, earlier %0d",
+               phy,
+               offset,
+               stop_offset
+               ));
+        stops_checked++;
+      end
+      if (model_stops[phy].size() > 0 && cycle > model_stops[phy][0] + model.late_cycles)
+        fail($sformatf(
+             "physical lane %0d: no stop_tick for the stopped period of cycle %0d",
+             phy,
+             model_stops[phy][0]
+             ));
+    end
+  endfunction
+endclass
+
+// TESTS
+// A physical lane, or all four, is held so that its stopped periods and an
+// errored lane frame (FAS, LLM and MFAS bytes wrong) of one position come a
+// few cycles apart. A held lane keeps its words and sends them back to back
+// after the hold, so its lane frames keep their place. Every latch is placed
+// away from the pulses and must equal the model's latch on every counter.
+class alarm_counter_burst extends alarm_base;
+  burst_alarm_checker burst;
+  int                 watched = -1;  // position whose pulses are printed
+  longint             pulse_log[$];
+  longint             stop_cycle;
+  longint             decided_cycle;
+
+  function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
+    super.new(name, vif, cfg);
+    burst = new(vif, env, model);
+    burst.verbose = env.verbose;
+    foreach (env.observers[i])
+    if (env.observers[i] == bdo_otl_observer'(alarms)) env.observers[i] = burst;
+    alarms = burst;
+    watchdog_cycles = 1_500_000;
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+  endfunction
+
+  // PULSE LOG
+  task watch_pulses();
+    fork
+      forever begin
+        env.wait_cycles(1);
+        if (watched >= 0 && vif.lane_errors[watched] != '0)
+          pulse_log.push_back(env.cycle);
+      end
+    join_none
+  endtask
+
+  function string pulse_text();
+    string text = "";
+    foreach (pulse_log[i]) text = {text, i > 0 ? ", " : "", $sformatf("%0d", pulse_log[i])};
+    return text;
+  endfunction
+
+  // STIMULUS
+  // Next lane frame of a lane that no position has reached, with its FAS
+  // check byte, LLM and MFAS wrong
+  function longint errored_frame(input int lane);
+    longint frame = 0;
+    chunk_t error;
+    for (int s = 0; s < OTL_LANES; s++)
+    if (env.far_end.next_word[s] / FRAME_LANE_WORDS > frame)
+      frame = env.far_end.next_word[s] / FRAME_LANE_WORDS;
+    frame += 2;
+    while (env.far_end.frame_llm(frame) % OTL_LANES != lane) frame++;
+    if (env.far_end.chunk0_sent.exists(frame) || env.far_end.chunk0_error.exists(frame))
+      env.fail($sformatf("test timing: frame %0d is already in use", frame));
+    error = (chunk_t'(8'h01) << (8 * (CHUNK_BITS / 8 - 1 - 3))) |
+            (chunk_t'(8'h01) << CHUNK_LLM_LSB) | (chunk_t'(8'h01) << CHUNK_MFAS_LSB);
+    env.far_end.chunk0_error[frame] = error;
+    return frame;
+  endfunction
+
+  // Until position s has been given every lane word before `word`. The lanes
+  // have no bit delay, so each valid cycle gives one word.
+  task wait_next_word(input int s, input longint word);
+    longint limit = env.cycle + 4 * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    while (env.far_end.next_word[s] < word) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail($sformatf("position %0d did not reach lane word %0d", s, word));
+    end
+    if (env.far_end.next_word[s] != word)
+      env.fail($sformatf("test timing: position %0d passed lane word %0d", s, word));
+  endtask
+
+  task hold(input int phys[$]);
+    foreach (phys[i]) env.far_end.hold(phys[i]);
+  endtask
+
+  task resume(input int phys[$]);
+    foreach (phys[i]) env.far_end.resume(phys[i]);
+  endtask
+
+  // Until the model has counted `count` stopped periods of a physical lane
+  task wait_stops(input int phy, input int count);
+    longint limit = env.cycle + longint'(count + 1) * LANE_FRAME_FRAMES * model.frame_period + 64;
+    while (model.stopped_periods[phy] < count) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail($sformatf("physical lane %0d: no stopped period", phy));
+    end
+    stop_cycle = env.cycle;
+  endtask
+
+  task wait_decided(input int s, input int counted);
+    longint limit = env.cycle + 2 * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    while (model.counted_frames[s] < counted) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail($sformatf("position %0d: errored lane frame not read", s));
+    end
+    decided_cycle = model.last_decision[s];
+  endtask
+
+  // The physical lanes are held just before lane frame word 1 of an errored
+  // lane frame of position s, for `stops` stopped periods of the lane of s,
+  // and resume `after` cycles after the last. The frame is decided on its
+  // word 3, three cycles after the resume.
+  task stops_then_errored(input int s, input int phys[$], input int stops, input int after);
+    int     phy = s / PHY_POSITIONS;
+    longint frame = errored_frame(env.far_end.source[s]);
+    int     stopped = model.stopped_periods[phy];
+    int     counted = model.counted_frames[s];
+    longint resumed;
+    watched = s;
+    pulse_log.delete();
+    wait_next_word(s, frame * FRAME_LANE_WORDS + 1);
+    hold(phys);
+    wait_stops(phy, stopped + stops);
+    env.wait_cycles(after);
+    resume(phys);
+    resumed = env.cycle;
+    $display("cycle %0d: position %0d resumes %0d cycles after stopped period %0d of cycle %0d",
+             resumed, s, after, stops, stop_cycle);
+    wait_decided(s, counted + 1);
+    expect_model(model.counted_frames[s] == counted + 1 && decided_cycle == resumed + 3,
+                 $sformatf("position %0d: the errored lane frame decided 3 cycles after the resume",
+                           s));
+    expect_model(model.stopped_periods[phy] == stopped + stops, "no further stopped period");
+    env.wait_cycles(model.late_cycles + 8);
+    $display("cycle %0d: position %0d, %0d stopped periods, the last at cycle %0d, errored lane frame decided %0d cycles later; pulses at cycles %s",
+             env.cycle, s, stops, stop_cycle, decided_cycle - stop_cycle, pulse_text());
+  endtask
+
+  // The lane frame of position s is decided, and the physical lanes are held
+  // from the next cycle for `stops` stopped periods
+  task errored_then_stops(input int s, input int phys[$], input int stops);
+    int     phy = s / PHY_POSITIONS;
+    longint frame = errored_frame(env.far_end.source[s]);
+    int     stopped = model.stopped_periods[phy];
+    int     counted = model.counted_frames[s];
+    watched = s;
+    pulse_log.delete();
+    wait_next_word(s, frame * FRAME_LANE_WORDS + 4);
+    hold(phys);
+    decided_cycle = model.last_decision[s];
+    expect_model(model.counted_frames[s] == counted + 1 && decided_cycle == env.cycle,
+                 $sformatf("position %0d: the errored lane frame decided before the hold", s));
+    $display("cycle %0d: position %0d decided its errored lane frame, the lanes stop", env.cycle, s);
+    wait_stops(phy, stopped + stops);
+    resume(phys);
+    env.wait_cycles(model.late_cycles + 8);
+    $display("cycle %0d: position %0d, errored lane frame at cycle %0d, %0d stopped periods, the last at cycle %0d; pulses at cycles %s",
+             env.cycle, s, decided_cycle, stops, stop_cycle, pulse_text());
+  endtask
+
+  // Every position has read `count` more lane frames, so no run of errors
+  // carries into the next burst
+  task wait_clean(input int count);
+    int     base[OTL_LANES];
+    bit     done = 0;
+    longint limit = env.cycle + longint'(count + 2) * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    foreach (base[p]) base[p] = model.counted_frames[p];
+    while (!done) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail($sformatf("fewer than %0d lane frames read on a position", count));
+      done = 1;
+      foreach (base[p]) if (model.counted_frames[p] < base[p] + count) done = 0;
+    end
+  endtask
+
+  // A new PERIOD, written right after a design tick so that no tick of the
+  // old value can be taken for the first one of the new value
+  task set_period(input int unsigned period);
+    longint limit = env.cycle + 2 * longint'(model.frame_period) + 16;
+    wait_settled();
+    while (!vif.period_tick) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("no period_tick to write FRAME_CTRL after");
+    end
+    burst.new_period = period;
+    burst.relearn = 1;
+    env.ctrl.frame_period = period_t'(period);
+    write_reg(OTL_REG_FRAME_CTRL, {22'h0, env.ctrl.frame_period});
+    limit = env.cycle + 2048;
+    while (burst.relearn) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("no period_tick in 2,048 cycles after a PERIOD write");
+    end
+    $display("cycle %0d: PERIOD %0d, first tick at cycle %0d", env.cycle, period,
+             burst.relearned_at);
+  endtask
+
+  // CHECKS
+  // One strobe away from every pulse, and every counter of every position
+  // equal to the pulses and to the model's latch
+  task latch_exact(input string what);
+    strobe();
+    env.wait_cycles(model.late_cycles + 8);
+    check_counters();
+    if (model.latches.size() == 0 || !model.latches[$].exact ||
+        model.latches[$].cycle != alarms.latch_cycles[$])
+      env.fail($sformatf("the latch of cycle %0d is not compared with the model exactly (%s)",
+                         alarms.latch_cycles[$], what));
+  endtask
+
+  // The burst of position s fell in the last latch
+  function void expect_counts(input int s, input int count, input string what);
+    for (int k = 0; k < LANE_ERROR_KINDS; k++)
+    expect_model(model.latches[$].count[s][k] >= count, $sformatf(
+                 "%s: %0d %s errors of position %0d in the latch, at least %0d expected", what,
+                 model.latches[$].count[s][k], lane_error_name(k), s, count));
+  endfunction
+
+  function int position_on(input int phy);
+    return PHY_POSITIONS * phy + $urandom_range(PHY_POSITIONS - 1);
+  endfunction
+
+  // CASE: RESUME AFTER ONE STOPPED PERIOD
+  // One physical lane at a time, at the reset PERIOD, from far to close
+  task resume_sweep();
+    int after[$] = '{200, 120, 70, 40, 20, 10, 4, 1, 0};
+    env.far_end.random_map();
+    $display("map%s", env.far_end.map_text());
+    wait_model_aligned(6);
+    latch_exact("after alignment");
+    foreach (after[i]) begin
+      int s = position_on(i % PHY_LANES);
+      stops_then_errored(s, '{s / PHY_POSITIONS}, 1, after[i]);
+      latch_exact($sformatf("resume %0d cycles after the stopped period", after[i]));
+      expect_counts(s, 2, "one stopped period and the errored lane frame");
+      wait_clean(2);
+    end
+    wait_model_aligned(40);
+    latch_exact("after the last alignment");
+  endtask
+
+  // CASE: STOPPED PERIODS OF A SHORT PERIOD
+  // Stopped periods 20 PERIOD cycles apart on one physical lane, with an
+  // errored lane frame after the third, before the first, and before five of
+  // them, which take the lane out of frame
+  task short_period();
+    int s;
+    env.far_end.random_map();
+    $display("map%s", env.far_end.map_text());
+    wait_model_aligned(6);
+    set_high_skew(255);
+    latch_exact("after alignment");
+
+    set_period(4);
+    s = position_on($urandom_range(PHY_LANES - 1));
+    stops_then_errored(s, '{s / PHY_POSITIONS}, 3, 5);
+    latch_exact("three stopped periods and then the errored lane frame, PERIOD 4");
+    expect_counts(s, 4, "three stopped periods and the errored lane frame");
+    wait_clean(2);
+
+    wait_model_aligned(10);
+    set_period(2);
+    s = position_on($urandom_range(PHY_LANES - 1));
+    errored_then_stops(s, '{s / PHY_POSITIONS}, 3);
+    latch_exact("the errored lane frame and then three stopped periods, PERIOD 2");
+    expect_counts(s, 4, "the errored lane frame and three stopped periods");
+    wait_clean(2);
+
+    wait_model_aligned(10);
+    set_period(1);
+    s = position_on($urandom_range(PHY_LANES - 1));
+    errored_then_stops(s, '{s / PHY_POSITIONS}, 5);
+    expect_model(model.oof[s], "the position of the errored lane frame out of frame");
+    latch_exact("the errored lane frame and then five stopped periods, PERIOD 1");
+    expect_counts(s, 5, "the errored lane frame and four counted stopped periods");
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      int p = PHY_POSITIONS * (s / PHY_POSITIONS) + q;
+      if (p != s) expect_counts(p, 5, "five stopped periods");
+    end
+    wait_model_aligned(12);
+    latch_exact("after the last alignment");
+  endtask
+
+  // CASE: EVERY POSITION AT ONCE
+  // All four physical lanes held together, so every counter has a pulse of
+  // every kind in each stopped period
+  task all_lanes();
+    int phys[$] = '{0, 1, 2, 3};
+    int after[$] = '{120, 40, 10, 0};
+    int s;
+    env.far_end.random_map();
+    $display("map%s", env.far_end.map_text());
+    wait_model_aligned(6);
+    set_high_skew(255);
+    latch_exact("after alignment");
+    foreach (after[i]) begin
+      s = $urandom_range(OTL_LANES - 1);
+      stops_then_errored(s, phys, 1, after[i]);
+      latch_exact($sformatf("every lane resumed %0d cycles after the stopped period", after[i]));
+      expect_counts(s, 2, "one stopped period and the errored lane frame");
+      for (int p = 0; p < OTL_LANES; p++) expect_counts(p, 1, "one stopped period");
+      wait_clean(2);
+    end
+
+    wait_model_aligned(10);
+    set_period(2);
+    s = $urandom_range(OTL_LANES - 1);
+    stops_then_errored(s, phys, 3, 2);
+    latch_exact("three stopped periods of every lane and then the errored lane frame, PERIOD 2");
+    expect_counts(s, 4, "three stopped periods and the errored lane frame");
+    for (int p = 0; p < OTL_LANES; p++) expect_counts(p, 3, "three stopped periods");
+    wait_clean(2);
+    s = $urandom_range(OTL_LANES - 1);
+    errored_then_stops(s, phys, 3);
+    latch_exact("the errored lane frame and then three stopped periods of every lane, PERIOD 2");
+    expect_counts(s, 4, "the errored lane frame and three stopped periods");
+    wait_clean(2);
+
+    wait_model_aligned(10);
+    set_period(1);
+    s = $urandom_range(OTL_LANES - 1);
+    errored_then_stops(s, phys, 5);
+    latch_exact("the errored lane frame and then five stopped periods of every lane, PERIOD 1");
+    for (int p = 0; p < OTL_LANES; p++) expect_counts(p, 5, "five counted errors");
+    wait_model_aligned(12);
+    latch_exact("after the last alignment");
+  endtask
+
+  virtual task body();
+    watch_pulses();
+    case (name)
+      "alarm_counter_burst_resume": resume_sweep();
+      "alarm_counter_burst_period": short_period();
+      default: all_lanes();
+    endcase
+  endtask
+endclass
