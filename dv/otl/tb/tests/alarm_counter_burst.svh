@@ -77,6 +77,10 @@ endclass
 // after the hold, so its lane frames keep their place. Every latch is placed
 // away from the pulses and must equal the model's latch on every counter.
 class alarm_counter_burst extends alarm_base;
+  // The model's integrations tick 4 cycles after its period tick, so it
+  // needs a PERIOD of at least 5 cycles
+  localparam int unsigned SHORT_PERIOD = 5;
+
   burst_alarm_checker burst;
   int                 watched = -1;  // position whose pulses are printed
   longint             pulse_log[$];
@@ -299,11 +303,12 @@ class alarm_counter_burst extends alarm_base;
       wait_clean(2);
     end
     wait_model_aligned(40);
+    wait_words(2 * FRAME_WORDS, 8);
     latch_exact("after the last alignment");
   endtask
 
   // CASE: STOPPED PERIODS OF A SHORT PERIOD
-  // Stopped periods 20 PERIOD cycles apart on one physical lane, with an
+  // Stopped periods 100 cycles apart on one physical lane, with an
   // errored lane frame after the third, before the first, and before five of
   // them, which take the lane out of frame
   task short_period();
@@ -314,33 +319,32 @@ class alarm_counter_burst extends alarm_base;
     set_high_skew(255);
     latch_exact("after alignment");
 
-    set_period(4);
+    set_period(SHORT_PERIOD);
     s = position_on($urandom_range(PHY_LANES - 1));
     stops_then_errored(s, '{s / PHY_POSITIONS}, 3, 5);
-    latch_exact("three stopped periods and then the errored lane frame, PERIOD 4");
+    latch_exact("three stopped periods and then the errored lane frame");
     expect_counts(s, 4, "three stopped periods and the errored lane frame");
     wait_clean(2);
 
     wait_model_aligned(10);
-    set_period(2);
     s = position_on($urandom_range(PHY_LANES - 1));
     errored_then_stops(s, '{s / PHY_POSITIONS}, 3);
-    latch_exact("the errored lane frame and then three stopped periods, PERIOD 2");
+    latch_exact("the errored lane frame and then three stopped periods");
     expect_counts(s, 4, "the errored lane frame and three stopped periods");
     wait_clean(2);
 
     wait_model_aligned(10);
-    set_period(1);
     s = position_on($urandom_range(PHY_LANES - 1));
     errored_then_stops(s, '{s / PHY_POSITIONS}, 5);
     expect_model(model.oof[s], "the position of the errored lane frame out of frame");
-    latch_exact("the errored lane frame and then five stopped periods, PERIOD 1");
+    latch_exact("the errored lane frame and then five stopped periods");
     expect_counts(s, 5, "the errored lane frame and four counted stopped periods");
     for (int q = 0; q < PHY_POSITIONS; q++) begin
       int p = PHY_POSITIONS * (s / PHY_POSITIONS) + q;
       if (p != s) expect_counts(p, 5, "five stopped periods");
     end
     wait_model_aligned(12);
+    wait_words(2 * FRAME_WORDS, 8);
     latch_exact("after the last alignment");
   endtask
 
@@ -366,26 +370,26 @@ class alarm_counter_burst extends alarm_base;
     end
 
     wait_model_aligned(10);
-    set_period(2);
+    set_period(SHORT_PERIOD);
     s = $urandom_range(OTL_LANES - 1);
     stops_then_errored(s, phys, 3, 2);
-    latch_exact("three stopped periods of every lane and then the errored lane frame, PERIOD 2");
+    latch_exact("three stopped periods of every lane and then the errored lane frame");
     expect_counts(s, 4, "three stopped periods and the errored lane frame");
     for (int p = 0; p < OTL_LANES; p++) expect_counts(p, 3, "three stopped periods");
     wait_clean(2);
     s = $urandom_range(OTL_LANES - 1);
     errored_then_stops(s, phys, 3);
-    latch_exact("the errored lane frame and then three stopped periods of every lane, PERIOD 2");
+    latch_exact("the errored lane frame and then three stopped periods of every lane");
     expect_counts(s, 4, "the errored lane frame and three stopped periods");
     wait_clean(2);
 
     wait_model_aligned(10);
-    set_period(1);
     s = $urandom_range(OTL_LANES - 1);
     errored_then_stops(s, phys, 5);
-    latch_exact("the errored lane frame and then five stopped periods of every lane, PERIOD 1");
+    latch_exact("the errored lane frame and then five stopped periods of every lane");
     for (int p = 0; p < OTL_LANES; p++) expect_counts(p, 5, "five counted errors");
     wait_model_aligned(12);
+    wait_words(2 * FRAME_WORDS, 8);
     latch_exact("after the last alignment");
   endtask
 
