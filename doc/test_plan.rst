@@ -1166,6 +1166,18 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        strobe of the clean system runs (all counts zero). Every latch of
        ``otl/mut_counter_carry`` and ``otl/alarm_latch_stop`` must also equal
        the model's.
+   * - Every error pulse counted, also when pulses of one kind on one
+       position come a few cycles apart
+     - ``otl/alarm_counter_burst_resume`` (one physical lane held for one
+       stopped period and resumed so that an errored lane frame of one of
+       its positions is decided 203 down to 3 cycles after it, at the reset
+       ``PERIOD``), ``otl/alarm_counter_burst_period`` (``PERIOD`` of 5, so
+       stopped periods 100 cycles apart, three of them before or after an
+       errored lane frame, and five after one, which take the lane out of
+       frame), ``otl/alarm_counter_burst_all`` (the same with all four
+       physical lanes held, so that every counter has a pulse in each
+       stopped period). Each latch is placed away from the pulses and must
+       equal the model's latch on every counter.
    * - Error counters saturate at all ones, and each latch counts from zero
      - ``otl_narrow/alarm_counter_saturation``. Four logical lanes get errors
        between two strobes. Three of them end with 254, 255 and 256 errors,
@@ -1289,6 +1301,12 @@ cycle or where a reading moves in steps.
      - The idle run of the lane lasts until its first word, so a stopped
        period can still end after the restore, and each stopped period
        counts toward OOR as one lane frame.
+   * - Period tick after a new ``PERIOD`` in ``otl/alarm_counter_burst_period``
+       and ``otl/alarm_counter_burst_all``
+     - not compared from the write to the design's first tick, which must
+       come within 2,048 cycles. The model restarts its period there, and
+       the offset is learned again within the usual bound.
+     - The specification gives no phase for the first tick after a write.
    * - Realignment in the flywheel tests
      - within the recovery bound of :doc:`specification`, counted from the
        cycle after the last dropped word, or from the wrong acceptance in
@@ -1455,6 +1473,9 @@ The following checks are not made.
   ``otl/alarm_lol_default``. The system tests use 12 frames and periods.
 * The FEC models of ``tb_system`` never correct or report anything, and
   ``tb_system`` prints ``LANE_SKEW`` without comparing it.
+* The alarm model ticks its integrations 4 cycles after its period tick,
+  so it cannot follow a ``PERIOD`` below 5. Stopped periods closer than
+  100 cycles apart are not tested.
 * The proofs run at a small size. The deskew proof leaves the bank read data
   free, and neither proof covers the alarms or the integrations. The
   harnesses read the RTL with ``SYNTHESIS`` defined, so the assertions of
