@@ -7,6 +7,7 @@ import bdo_otl_pkg::*;
 `include "tests/alarm_lane.svh"
 `include "tests/alarm_flywheel.svh"
 `include "tests/alarm_stop.svh"
+`include "tests/alarm_counter_latch.svh"
 `include "tests/alarm_high_skew.svh"
 `include "tests/alarm_regs.svh"
 `include "tests/alarm_irq.svh"
@@ -29,6 +30,8 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_slip_delete", "alarm_slip_insert": `BDO_ALARM_TEST(alarm_slip)
     "alarm_stop", "alarm_stop_default": `BDO_ALARM_TEST(alarm_stop)
     "alarm_latch_stop": `BDO_ALARM_TEST(alarm_latch_stop)
+    "alarm_counter_latch", "alarm_counter_latch_walk": `BDO_ALARM_TEST(alarm_counter_latch)
+    "alarm_counter_latch_saturation": `BDO_ALARM_TEST(alarm_counter_latch_saturation)
     "alarm_lol_default": `BDO_ALARM_TEST(alarm_lol_default)
     "alarm_high_skew", "alarm_high_skew_small": `BDO_ALARM_TEST(alarm_high_skew)
     "alarm_regs": `BDO_ALARM_TEST(alarm_regs)
