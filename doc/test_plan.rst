@@ -1166,6 +1166,27 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        strobe of the clean system runs (all counts zero). Every latch of
        ``otl/mut_counter_carry`` and ``otl/alarm_latch_stop`` must also equal
        the model's.
+   * - Two error pulses of one kind on one position close together, with the
+       latch cycle between them, before them, after them or held by the
+       clear walk
+     - ``otl/alarm_counter_latch`` and ``otl/alarm_counter_latch_walk``. All
+       four physical lanes are held for one stopped period 8 lane words before
+       the decision of a lane frame with a FAS error on one position, and
+       their held words then come back to back, so the block stays aligned.
+       ``otl/alarm_counter_latch`` places the latch 2 cycles after the stopped
+       period's pulses and 20 before the decision, 3 cycles before the pulses,
+       and 50 cycles after the decision. The stopped period's pulses come 22,
+       17 and 12 cycles before the decision in these three cases, and 15 and
+       83 cycles before it in the walk cases. ``otl/alarm_counter_latch_walk``
+       repeats the first case and then latches 2 cycles before the pulses and
+       strobes in the walk that follows, so that the held latch falls in the
+       last cycle of the decision's pulse window or 20 cycles before the
+       decision. The latch before the walk is read back only on the three
+       counters of the position, during the walk, because the held latch
+       replaces it 65 cycles later. Each latch is placed outside the pulse
+       window of the lane frame's error, so every counter must read the
+       model's latch as well as the checked pulses, and the model's latch must
+       match the stimulus.
    * - Error counters saturate at all ones, and each latch counts from zero
      - ``otl_narrow/alarm_counter_saturation``. Four logical lanes get errors
        between two strobes. Three of them end with 254, 255 and 256 errors,
@@ -1176,6 +1197,13 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        count of the checked error pulses and the planned count saturated at
        255, and nine of them must read all ones. In the next interval the
        same lanes get 0 to 6 errors of each kind, which must read exactly.
+       ``otl_narrow/alarm_counter_latch_saturation`` gives one position 253
+       LLM and 254 MFAS errors, then the close pair of
+       ``otl/alarm_counter_latch``, 12 cycles apart, with all three kinds in
+       both pulses, so that the LLM counter reaches 255 with the second pulse
+       and the MFAS counter saturates on it. The latch after the pair and the
+       next one, which holds the LLM and MFAS errors of the lane frame after
+       the pair, must equal the model's.
    * - Reset and quiet ports
      - the reset assertion of ``tb_otl``, ``otl/alarm_reset`` (three resets
        in traffic with every input active and an APB access in cycle 0),
@@ -1437,6 +1465,12 @@ The following checks are not made.
 
 * The latency of the words that leave while corruption is expected is not
   checked (see `OTL tolerances and readings`_).
+* The close pairs of ``otl/alarm_counter_latch``,
+  ``otl/alarm_counter_latch_walk`` and
+  ``otl_narrow/alarm_counter_latch_saturation`` end with an error on a
+  running lane, so no latch falls closer to that error than 17 cycles
+  before or 48 cycles after the model's decision. A closer latch would be
+  compared with the pulses only.
 * The capacity points (80 and 87 lane words at the start row, 110 and 132
   added while aligned) are tested with no gap difference between the
   physical lanes. Skews of 81 to 86 lane words at the start row, where the
