@@ -295,19 +295,41 @@ module bdo_otl_regs
     end
   end
 
+  // PENDING PULSE COUNTS
+  // A count is taken at most 184 cycles after the previous take or latch (a
+  // pass over 60 waiting rows, the latch and its walk). That is far less than
+  // a lane frame, so a position meets at most one lane frame check in that
+  // time. Up to 4 stopped periods can come before a good check and 5 after it
+  // until OOF, and that lane frame's LLM and MFAS are still read, so a count
+  // can reach 10.
+  localparam int unsigned PENDING_MAX = (BAD_LANE_FRAMES - 1) + BAD_LANE_FRAMES + 1;
+  localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
+
+  typedef logic [PENDING_W-1:0] pending_t;
+  typedef logic [RAM_W:0] count_sum_t;
+
+  localparam pending_t PENDING_FULL = '1;
+
+  function automatic count_t count_add(input count_t count, input pending_t pulses);
+    count_sum_t sum;
+    sum = count_sum_t'(count) + count_sum_t'(pulses);
+    return (sum >= count_sum_t'(COUNT_MAX)) ? COUNT_MAX : count_t'(sum);
+  endfunction
+
   // COUNTER LATCH AND CLEAR WALK
   // After reset the walk zeroes both banks, and after each latch only the
   // bank that starts to accumulate. A strobe waits for a running walk.
-  logic                strobe_pending;
-  logic                acc_bank;  // bank that counts, the other holds the latched values
-  logic                walk_active;
-  logic                walk_both;
-  row_t                walk_row;
-  logic                reset_walk;
-  logic [COUNTERS-1:0] pending;
-  logic [COUNTERS-1:0] carry;  // latched values that are one higher than their RAM row
-  logic [COUNTERS-1:0] arrivals;
-  logic [COUNTERS-1:0] served;
+  logic                    strobe_pending;
+  logic                    acc_bank;  // bank that counts, the other holds the latched values
+  logic                    walk_active;
+  logic                    walk_both;
+  row_t                    walk_row;
+  logic                    reset_walk;
+  pending_t [COUNTERS-1:0] pending;
+  pending_t [COUNTERS-1:0] pending_next;
+  pending_t [COUNTERS-1:0] carry;  // pulses that the latched RAM rows lack
+  logic     [COUNTERS-1:0] arrivals;
+  logic     [COUNTERS-1:0] served;
 
   assign reset_walk = walk_active && walk_both;
   assign latch      = strobe_pending && !walk_active;
@@ -335,14 +357,23 @@ module bdo_otl_regs
   end
 
   // PENDING EVENTS
-  // A pulse waits in its bit until the scanner adds it to the accumulating
-  // bank. At the latch the waiting pulses move to the carry bits, which the
-  // counter read adds to the latched values, so the latch needs no drain.
+  // Pulses wait in their count until the scanner adds it to the accumulating
+  // bank. At the latch the counts move to the carry, which the counter read
+  // adds to the latched values, so the latch needs no drain.
   always_comb begin
     for (int unsigned p = 0; p < OTL_LANES; p++) begin
       arrivals[p]             = lane_errors[p].fas;
       arrivals[OTL_LANES+p]   = lane_errors[p].llm;
       arrivals[2*OTL_LANES+p] = lane_errors[p].mfas;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned row = 0; row < COUNTERS; row++) begin
+      pending_next[row] = served[row] ? '0 : pending[row];
+      if (arrivals[row] && pending_next[row] != PENDING_FULL) begin
+        pending_next[row] = pending_next[row] + 1'b1;
+      end
     end
   end
 
@@ -352,9 +383,9 @@ module bdo_otl_regs
       carry   <= '0;
     end else if (latch) begin
       pending <= '0;
-      carry   <= pending | arrivals;
+      carry   <= pending_next;
     end else begin
-      pending <= (pending & ~served) | arrivals;
+      pending <= pending_next;
     end
   end
 
@@ -362,16 +393,20 @@ module bdo_otl_regs
   // One read-modify-write at a time on the accumulating bank, read in one
   // cycle and written in the next. The scanner holds during a walk and starts
   // nothing in the latch cycle, so its last write lands before the banks swap
-  // and a counter read never meets it.
-  row_t scan_row;
-  logic scan_start;
-  logic rmw_write;
+  // and a counter read never meets it. The count is taken and cleared in the
+  // write cycle, while scan_row still names the row, so a pulse that comes
+  // during the read is added too.
+  row_t     scan_row;
+  logic     scan_start;
+  logic     rmw_write;
+  pending_t scan_pulses;
 
-  assign scan_start = pending[scan_row] && !rmw_write && !walk_active && !latch;
+  assign scan_start  = pending[scan_row] != '0 && !rmw_write && !walk_active && !latch;
+  assign scan_pulses = pending[scan_row];
 
   always_comb begin
     served = '0;
-    served[scan_row] = scan_start;
+    served[scan_row] = rmw_write;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -387,22 +422,22 @@ module bdo_otl_regs
   end
 
   // COUNTER BANKS
-  logic         count_issue;  // APB read of the latched bank
-  row_t         count_row;
-  logic         count_bank;
-  logic         count_carry;
-  logic   [1:0] bank_ce;
-  logic   [1:0] bank_we;
-  row_t   [1:0] bank_addr;
-  count_t [1:0] bank_wdata;
-  count_t [1:0] bank_rdata;
-  count_t       acc_rdata;
-  count_t       acc_next;
-  count_t       latched_rdata;
-  count_t       latched_value;
+  logic           count_issue;  // APB read of the latched bank
+  row_t           count_row;
+  logic           count_bank;
+  pending_t       count_carry;
+  logic     [1:0] bank_ce;
+  logic     [1:0] bank_we;
+  row_t     [1:0] bank_addr;
+  count_t   [1:0] bank_wdata;
+  count_t   [1:0] bank_rdata;
+  count_t         acc_rdata;
+  count_t         acc_next;
+  count_t         latched_rdata;
+  count_t         latched_value;
 
   assign acc_rdata = bank_rdata[acc_bank];
-  assign acc_next  = (acc_rdata >= COUNT_MAX) ? COUNT_MAX : acc_rdata + 1'b1;
+  assign acc_next  = count_add(acc_rdata, scan_pulses);
 
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
@@ -435,8 +470,7 @@ module bdo_otl_regs
   end
 
   assign latched_rdata = bank_rdata[count_bank];
-  assign latched_value = (latched_rdata >= COUNT_MAX) ? COUNT_MAX
-      : latched_rdata + count_t'(count_carry);
+  assign latched_value = count_add(latched_rdata, count_carry);
 
   // ADDRESS DECODE
   // The decode and read mux work from the captured request, so the path from
@@ -614,7 +648,7 @@ module bdo_otl_regs
       rsp_error   <= 1'b0;
       count_row   <= '0;
       count_bank  <= 1'b0;
-      count_carry <= 1'b0;
+      count_carry <= '0;
     end else begin
       case (apb_state)
         APB_IDLE: begin
@@ -710,11 +744,16 @@ module bdo_otl_regs
   assert property (irq == $past(|irq_summary))
   else $error("irq does not follow the masked sticky bits");
 
-  // Each position gives at most one error of each kind per lane frame, so a
-  // pulse never finds its pending bit still set.
-  a_pending_free :
-  assert property ((arrivals & pending) == '0)
-  else $error("lane error pulse while the previous one is still pending");
+  // Pending counts never full
+  for (genvar row = 0; row < COUNTERS; row++) begin : g_pending_room
+    a_pending_no_overflow :
+    assert property (arrivals[row] |-> served[row] || pending[row] != PENDING_FULL)
+    else $error("lane error pulse lost on a full pending count");
+  end
+
+  a_write_same_row :
+  assert property (rmw_write |-> scan_row == $past(scan_row))
+  else $error("counter write on another row than its read");
 
   a_latch_outside_walk :
   assert property (latch |-> !walk_active && !scan_start ##1 walk_active)
