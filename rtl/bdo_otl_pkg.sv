@@ -99,7 +99,7 @@ package bdo_otl_pkg;
     lane_t number;  // accepted logical lane number, valid while !oof && !oor
   } lane_status_t;
 
-  // One-cycle pulses, at most one of each per lane frame
+  // One-cycle pulses for an errored lane frame or a stopped period
   typedef struct packed {
     logic fas;
     logic llm;
