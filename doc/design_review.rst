@@ -480,7 +480,9 @@ Review of the OTL4.4 fixes
 The four rule changes (the lane number checked against the flywheel, high
 skew decided once per period, the guarded frame period and the transmit
 latency taken at the frame start) were reviewed in the same way before
-release, with the requirements and the rule text.
+release, with the requirements and the rule text. F7 is a fault of the
+register unit's error counters that a test found after that review. Its
+bound was worked out again from the lane rules alone, without the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -565,6 +567,34 @@ release, with the requirements and the rule text.
        ``bdo_otl_regs`` also check in every simulation of the block that
        a write that would leave ``PERIOD`` at 0 is refused with PSLVERR and
        leaves ``FRAME_CTRL`` unchanged.
+   * - F7
+     - high
+     - Two error pulses of one kind on one position within the counter
+       scanner's service time (a pass over 60 waiting rows, or a latch and
+       its clear walk, at most 184 cycles). A stopped period ends in IF and
+       the first counted lane frame after the lane resumes is errored a few
+       cycles later. The register unit held one pending bit per counter, so
+       the second pulse was lost and the latched count was one short.
+     - Each counter keeps a 4-bit count of waiting pulses, which the scanner
+       adds in one read-modify-write and the latch moves to the carry. The
+       largest burst that the lane rules allow within the service time is
+       10 pulses (four stopped periods before a good FAS, five after it until
+       OOF, and the LLM and MFAS of that lane frame, still read after OOF),
+       worked out by reasoning from the lane rules and not reached by any
+       test. The assertion ``a_pending_no_overflow`` of ``bdo_otl_regs``
+       checks in every simulation that no pulse meets a full count.
+     - ``otl/alarm_counter_burst_resume`` (an errored lane frame decided 203
+       down to 3 cycles after a stopped period), ``otl/alarm_counter_burst_period``
+       and ``otl/alarm_counter_burst_all`` (stopped periods 100 cycles apart
+       at a ``PERIOD`` of 5, on one lane and on all four),
+       ``otl/alarm_counter_latch`` and ``otl/alarm_counter_latch_walk`` (the
+       latch between, before and after such a pair, and held by the walk),
+       and ``otl_narrow/alarm_counter_latch_saturation`` (the pair meeting
+       saturation). Each failed on the one-bit RTL and compares every latched
+       counter with the model. The tests give only a few pulses to one
+       counter within the service time, because the testbench's model does
+       not run at a ``PERIOD`` below 5, so stopped periods are at least 100
+       cycles apart. The highest waiting count reached was not measured.
 
 The review also found points that the rule text left unstated. The take
 point in :doc:`interface` now states that a slot whose word is due in the

@@ -1476,15 +1476,6 @@ all ones is 255 (``otl_narrow/alarm_counter_saturation``).
 OTL known gaps
 --------------
 
-One OTL test is listed in ``dv/tests/known_failures.txt``.
-``otl/alarm_flywheel_lost_one`` (seed 3) fails on the register unit's
-assertion ``a_pending_free``. The lane resumes right after a stopped period,
-and the first counted lane frame after it comes while the scanner still holds
-the stopped period's pulses, so the register unit would count each kind of
-error once instead of twice. This happens in the coverage build that
-``.ci/run`` uses. The plain build draws other random values, and there the
-test passes.
-
 The following checks are not made.
 
 * The latency of the words that leave while corruption is expected is not
@@ -1582,8 +1573,7 @@ these cases:
   not planned.
 
 A listed known failure does not fail the target, but its data is left out
-and the report names it. The list holds one OTL test at present
-(see `OTL known gaps`_). The figures of the
+and the report names it. The list is empty at present. The figures of the
 last run are in the results table of the README.
 
 Verilator places one counter on every basic block. We count from these

@@ -328,15 +328,11 @@ OTL4.4 block:
   is within one chunk below `HIGH_SKEW` can keep it declared, and a
   `HIGH_SKEW` below 4 declares it on any link. The testbenches compare the
   skew only to that step.
-- The lane error counters take at most one pulse of each kind per position
-  while the scanner has not yet added the previous one (up to one scanner
-  pass over the 60 counters, longer during a latch walk; the bound was
-  reasoned from the RTL, not measured). A stopped period followed within that time by the first
-  counted lane frame after the lane resumes therefore counts one FAS, LLM
-  and MFAS error instead of two. `otl/alarm_flywheel_lost_one` (seed 3) meets
-  this case in the coverage build that `.ci/run` uses, fails there on the
-  register unit's assertion, and is listed in `dv/tests/known_failures.txt`.
-  In the plain build its random draws differ and it passes.
+- A lane error counter can hold up to 15 waiting pulses, against a largest
+  burst of 10 that the lane rules allow within the scanner's service time.
+  That burst was worked out by reasoning from the rules. The tests give a
+  counter only a few pulses within that time, because the testbench's model
+  does not run at a `FRAME_CTRL` `PERIOD` below 5.
 - The deskew's receive latency share of 24 cycles is argued in the
   specification and seen in simulation (at most 22), not proved. The 110-word
   overflow point once aligned was measured with shared and back-to-back gaps
@@ -348,8 +344,13 @@ OTL4.4 block:
   read as the lag between lanes at any moment; a one-second latch that falls
   within the error-pulse tolerance of an error on a running lane (16 cycles
   before to 48 after the decision) is compared with the block's own pulses
-  instead of the model. The netlist simulation gives every physical lane the
-  same gaps and at most about 49 lane words of skew.
+  instead of the model; the model schedules its integration tick 4 cycles
+  after the period tick, so `PERIOD` values of 1 to 4 are not simulated; when
+  one lane catches up at one word a cycle and the block aligns inside the
+  start capacity, the model predicts no high skew where the rule may give it,
+  which was not settled, and the tests avoid that case. The netlist
+  simulation gives every physical lane the same gaps and at most about 49
+  lane words of skew.
 - The lane and deskew unit testbenches were written together with their RTL.
   The OTL, system and alarm testbenches and their models were written
   separately from the specification.
