@@ -225,7 +225,7 @@ after each step in turn.
 | realignment after a lane loses one or two whole lane frames, or accepts an LLM off by a multiple of 20, target within 7 lane frames and 2 frame periods (66,314 cycles at the nominal rate) | aligned within the target, then the exact stream word for word; an isolated errored LLM moves no data | `make test` (otl/alarm_flywheel_*) |
 | high skew | at most one edge per frame period, each at the model's tick, with the skew held at, one chunk above and one chunk below the threshold, and after excursions shorter than a period | `make test` (otl/alarm_skew_ticks*, otl_deskew/high_skew_*) |
 | a new `TX_LATENCY` in traffic, written together with the framer's `CLIENT_LATENCY` | taken at the slot of word 0 in both blocks; an increase loses nothing; a decrease drops exactly the predicted slots, and the far end realigns within the predicted bounds and then carries the exact stream | `make test` (otl/tx_latency_*, system/system_latency_*) |
-| alarms and error counters | every lane and block alarm edge in the model's lane frame or frame period, every latched count equal to the model's outside the error-pulse tolerance, counters saturating at all ones with 8-bit counters | `make test` (otl/alarm_*, otl_narrow/alarm_counter_saturation) |
+| alarms and error counters | every lane and block alarm edge in the model's lane frame or frame period, every latched count equal to the model's outside the error-pulse tolerance, also with pulses of one kind on one position 3 to 203 cycles apart and the latch between them, counters saturating at all ones with 8-bit counters | `make test` (otl/alarm_*, otl_narrow/alarm_counter_saturation, otl_narrow/alarm_counter_latch_saturation) |
 | framer transmit, FEC model, OTL transmit, skew, OTL receive, framer receive | zero errors and no defect in both blocks; a lane cut takes the framer into dLOF and this block into LOL in the predicted frames, and both recover | `make test` (system/*) |
 | proofs at a small size | a lane never declares IF without its two good FAS (lane frame of 16 words, k-induction of length 4); no chunk is read before it is written or after it is overwritten, and every finished chunk is written within four cycles (3 block rows a frame, 2 blocks a lane, k-induction of depth 4) | `make formal` |
 | deskew model | no read before write or after overwrite, frame order, no loss within the capacity; 5,740 states at 3 lanes, 4 blocks a lane | `make model` |
