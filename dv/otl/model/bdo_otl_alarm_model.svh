@@ -237,7 +237,7 @@ class bdo_otl_alarm_model;
   alarm_timer_t lol_late;
   alarm_level_t ool_late_level;
   bit lol_cause_event;
-  longint tick_due;
+  longint ticks_due[$];  // integration ticks still to take, one per period tick
 
   // HIGH SKEW
   // Per slot phase: the chunk each lane has written, the chunk waiting for
@@ -256,6 +256,8 @@ class bdo_otl_alarm_model;
   longint loss_cycle;
   longint skew_tick;
   longint skew_tick_before;
+  longint skew_origins[$];  // ticks waiting for their decision, and the tick before each
+  longint skew_previous[$];
   // Readings of the last decided period, in the cycles collected in every case
   int period_most;  // largest of every phase
   int period_least;  // smallest of every phase
@@ -339,7 +341,7 @@ class bdo_otl_alarm_model;
     lol_early = '{default: 0};
     lol_late = '{default: 0};
     ool_late_level = '{value: 1, previous: 1, changed: 0};
-    tick_due = -1;
+    ticks_due.delete();
     reset_high_skew();
     period_count = 0;
     second_events = 0;
@@ -480,11 +482,13 @@ class bdo_otl_alarm_model;
 
     // Period tick. Both views tick a few cycles after the model's tick, the
     // early one on the inputs of that cycle and the late one on the inputs as
-    // they were before the design's tick could have seen them change.
+    // they were before the design's tick could have seen them change. Every
+    // period tick is queued, because at a PERIOD of tick_cycles or less the
+    // next one comes before the integrations of the last have ticked.
     period_count++;
     if (period_count >= frame_period) begin
       period_count = 0;
-      tick_due = now + tick_cycles;
+      ticks_due.push_back(now + tick_cycles);
     end
 
     // Lanes
@@ -507,7 +511,8 @@ class bdo_otl_alarm_model;
     end
 
     update_block(took);
-    if (tick_due == now) begin
+    while (ticks_due.size() > 0 && ticks_due[0] <= now) begin
+      void'(ticks_due.pop_front());
       early_tick();
       late_tick();
     end
@@ -1057,6 +1062,8 @@ class bdo_otl_alarm_model;
     loss_cycle = 0;
     skew_tick = -1;
     skew_tick_before = -1;
+    skew_origins.delete();
+    skew_previous.delete();
     period_most = -1;
     period_least = -1;
     period_most_low = -1;
@@ -1179,9 +1186,11 @@ class bdo_otl_alarm_model;
     if (period_count == 0) begin
       skew_tick_before = skew_tick >= 0 ? skew_tick : now - frame_period;
       skew_tick = now;
+      skew_origins.push_back(skew_tick);
+      skew_previous.push_back(skew_tick_before);
     end
-    if (skew_tick >= 0 && now == skew_tick + SKEW_DECIDE_CYCLES)
-      high_skew_tick(skew_tick, skew_tick_before);
+    while (skew_origins.size() > 0 && now >= skew_origins[0] + SKEW_DECIDE_CYCLES)
+      high_skew_tick(skew_origins.pop_front(), skew_previous.pop_front());
 
     // Leaving alignment clears, optional while the other view is still aligned
     if (high_skew_open != null && !high_skew_open_tick && high_skew_open.optional &&
