@@ -77,9 +77,9 @@ endclass
 // after the hold, so its lane frames keep their place. Every latch is placed
 // away from the pulses and must equal the model's latch on every counter.
 class alarm_counter_burst extends alarm_base;
-  // The model's integrations tick 4 cycles after its period tick, so it
-  // needs a PERIOD of at least 5 cycles
   localparam int unsigned SHORT_PERIOD = 5;
+  localparam int unsigned SHORTEST_PERIOD = 1;
+  localparam longint SERVICE_CYCLES = 184;  // longest wait of a counter for the scanner
 
   burst_alarm_checker burst;
   int                 watched = -1;  // position whose pulses are printed
@@ -116,9 +116,9 @@ class alarm_counter_burst extends alarm_base;
   endfunction
 
   // STIMULUS
-  // Next lane frame of a lane that no position has reached, with its FAS
-  // check byte, LLM and MFAS wrong
-  function longint errored_frame(input int lane);
+  // Next lane frame of a lane that no position has reached, with its LLM and
+  // MFAS wrong, and its FAS check byte too unless fas_good is set
+  function longint errored_frame(input int lane, input bit fas_good = 0);
     longint frame = 0;
     chunk_t error;
     for (int s = 0; s < OTL_LANES; s++)
@@ -128,8 +128,8 @@ class alarm_counter_burst extends alarm_base;
     while (env.far_end.frame_llm(frame) % OTL_LANES != lane) frame++;
     if (env.far_end.chunk0_sent.exists(frame) || env.far_end.chunk0_error.exists(frame))
       env.fail($sformatf("test timing: frame %0d is already in use", frame));
-    error = (chunk_t'(8'h01) << (8 * (CHUNK_BITS / 8 - 1 - 3))) |
-            (chunk_t'(8'h01) << CHUNK_LLM_LSB) | (chunk_t'(8'h01) << CHUNK_MFAS_LSB);
+    error = (chunk_t'(8'h01) << CHUNK_LLM_LSB) | (chunk_t'(8'h01) << CHUNK_MFAS_LSB);
+    if (!fas_good) error |= chunk_t'(8'h01) << (8 * (CHUNK_BITS / 8 - 1 - 3));
     env.far_end.chunk0_error[frame] = error;
     return frame;
   endfunction
@@ -223,6 +223,55 @@ class alarm_counter_burst extends alarm_base;
     env.wait_cycles(model.late_cycles + 8);
     $display("cycle %0d: position %0d, errored lane frame at cycle %0d, %0d stopped periods, the last at cycle %0d; pulses at cycles %s",
              env.cycle, s, decided_cycle, stops, stop_cycle, pulse_text());
+  endtask
+
+  // The most pulses one counter can take in a scanner service time. Four
+  // stopped periods leave the FAS run at four, the lane frame of position s
+  // then has a good FAS and its LLM and MFAS wrong, and five more stopped
+  // periods end in OOF. That is ten LLM and ten MFAS pulses and nine FAS
+  // pulses on s, and five of each on every other held position.
+  task most_pulses(input int s, input int phys[$]);
+    int     phy = s / PHY_POSITIONS;
+    longint frame = errored_frame(env.far_end.source[s], 1);
+    int     stopped = model.stopped_periods[phy];
+    int     counted = model.counted_frames[s];
+    longint first = -1;
+    longint last = -1;
+    watched = s;
+    pulse_log.delete();
+
+    wait_next_word(s, frame * FRAME_LANE_WORDS + 1);
+    hold(phys);
+    wait_stops(phy, stopped + 4);
+    resume(phys);
+    wait_next_word(s, frame * FRAME_LANE_WORDS + 4);
+    hold(phys);
+    decided_cycle = model.last_decision[s];
+    expect_model(model.counted_frames[s] == counted + 1 && decided_cycle == env.cycle,
+                 $sformatf("position %0d: the errored lane frame decided before the second hold",
+                           s));
+    expect_model(!model.oof[s], $sformatf("position %0d in frame after its lane frame", s));
+    wait_stops(phy, stopped + 9);
+    expect_model(model.oof[s], $sformatf("position %0d out of frame after nine stopped periods",
+                                         s));
+    resume(phys);
+    env.wait_cycles(model.late_cycles + 8);
+
+    // Span of the model's pulses on s, stopped periods at their learned offset
+    foreach (model.error_log[e]) begin
+      longint lo;
+      longint hi;
+      longint nominal;
+      if (model.error_log[e].lane != s || model.error_log[e].cycle < stop_cycle - 400) continue;
+      model.pulse_window(model.error_log[e], lo, hi, nominal);
+      if (first < 0 || nominal < first) first = nominal;
+      if (nominal > last) last = nominal;
+    end
+    expect_model(first >= 0 && last - first <= SERVICE_CYCLES, $sformatf(
+                 "position %0d: pulses from cycle %0d to %0d, within %0d cycles", s, first, last,
+                 SERVICE_CYCLES));
+    $display("cycle %0d: position %0d, errored lane frame at cycle %0d between stopped periods; model pulses over %0d cycles; pulses at cycles %s",
+             env.cycle, s, decided_cycle, last - first, pulse_text());
   endtask
 
   // Every position has read `count` more lane frames, so no run of errors
@@ -393,11 +442,60 @@ class alarm_counter_burst extends alarm_base;
     latch_exact("after the last alignment");
   endtask
 
+  // CASE: MOST PULSES PER COUNTER AT A PERIOD OF ONE CYCLE
+  // The burst on each position of one physical lane in turn, then on one
+  // position with every physical lane held
+  task most_pulses_case();
+    int phy = $urandom_range(PHY_LANES - 1);
+    int s;
+    env.far_end.random_map();
+    $display("map%s", env.far_end.map_text());
+    wait_model_aligned(6);
+    set_high_skew(255);
+    latch_exact("after alignment");
+    set_period(SHORTEST_PERIOD);
+
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      s = PHY_POSITIONS * phy + q;
+      wait_model_aligned(12);
+      latch_exact("aligned before the burst");
+      most_pulses(s, '{phy});
+      latch_exact($sformatf("most pulses on position %0d", s));
+      expect_burst(s, '{phy});
+    end
+
+    wait_model_aligned(12);
+    latch_exact("aligned before the burst on every lane");
+    s = $urandom_range(OTL_LANES - 1);
+    most_pulses(s, '{0, 1, 2, 3});
+    latch_exact("most pulses with every physical lane held");
+    expect_burst(s, '{0, 1, 2, 3});
+
+    wait_model_aligned(12);
+    wait_words(2 * FRAME_WORDS, 8);
+    latch_exact("after the last alignment");
+  endtask
+
+  // Model's latch of the burst: ten, ten and nine on s, five on the other held positions
+  function void expect_burst(input int s, input int phys[$]);
+    foreach (phys[i])
+    for (int q = 0; q < PHY_POSITIONS; q++) begin
+      int p = PHY_POSITIONS * phys[i] + q;
+      for (int k = 0; k < LANE_ERROR_KINDS; k++) begin
+        int count = p != s ? 5 : k == LANE_ERROR_FAS ? 9 : 10;
+        expect_model(model.latches[$].count[p][k] == count, $sformatf(
+                     "%0d %s errors of position %0d in the latch, %0d expected",
+                     model.latches[$].count[p][k], lane_error_name(k), p, count));
+      end
+    end
+  endfunction
+
   virtual task body();
     watch_pulses();
     case (name)
       "alarm_counter_burst_resume": resume_sweep();
       "alarm_counter_burst_period": short_period();
+      "alarm_counter_burst_max": most_pulses_case();
       default: all_lanes();
     endcase
   endtask

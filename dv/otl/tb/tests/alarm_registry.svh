@@ -40,7 +40,8 @@ function automatic bdo_otl_test_base create_alarm_test(
     "alarm_reset": `BDO_ALARM_TEST(alarm_reset)
     "alarm_skew_ticks", "alarm_skew_ticks_low": `BDO_ALARM_TEST(alarm_skew_ticks)
     "alarm_frame_ctrl": `BDO_ALARM_TEST(alarm_frame_ctrl)
-    "alarm_counter_burst_resume", "alarm_counter_burst_period", "alarm_counter_burst_all":
+    "alarm_counter_burst_resume", "alarm_counter_burst_period", "alarm_counter_burst_all",
+    "alarm_counter_burst_max":
     `BDO_ALARM_TEST(alarm_counter_burst)
     default: return null;
   endcase
