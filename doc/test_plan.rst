@@ -1182,8 +1182,15 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        errored lane frame, and five after one, which take the lane out of
        frame), ``otl/alarm_counter_burst_all`` (the same with all four
        physical lanes held, so that every counter has a pulse in each
-       stopped period). Each latch is placed away from the pulses and must
-       equal the model's latch on every counter.
+       stopped period), ``otl/alarm_counter_burst_max`` (``PERIOD`` of 1,
+       so stopped periods 20 cycles apart: four of them, a lane frame with
+       a good FAS and its LLM and MFAS wrong, and five more, which take the
+       lanes out of frame, on each position of one physical lane in turn and
+       then on one position with all four held). That is 10 LLM and 10 MFAS
+       pulses and 9 FAS pulses on one position within 184 cycles, the most
+       that the lane rules allow, and 5 of each on the other held positions.
+       Each latch is placed away from the pulses and must equal the model's
+       latch on every counter.
    * - Two error pulses of one kind on one position close together, with the
        latch cycle between them, before them, after them or held by the
        clear walk
@@ -1504,9 +1511,14 @@ The following checks are not made.
   ``otl/alarm_lol_default``. The system tests use 12 frames and periods.
 * The FEC models of ``tb_system`` never correct or report anything, and
   ``tb_system`` prints ``LANE_SKEW`` without comparing it.
-* The alarm model ticks its integrations 4 cycles after its period tick,
-  so it cannot follow a ``PERIOD`` below 5. Stopped periods closer than
-  100 cycles apart are not tested.
+* Counts from stopped periods are compared at a ``PERIOD`` of 1, 5 and the
+  reset value only. The model decides a lane frame with its MFAS byte, so
+  no test holds a lane between the FAS check and the LLM read of one lane
+  frame, where OOF would come before that LLM and MFAS are read.
+* High skew is tested at the reset ``PERIOD`` only. At a ``PERIOD`` of 1 or
+  2 the model's allowance of two collected cycles either way leaves windows
+  with no reading, so any clear there is taken as optional. The tests at
+  short periods keep ``HIGH_SKEW`` at 255.
 * The proofs run at a small size. The deskew proof leaves the bank read data
   free, and neither proof covers the alarms or the integrations. The
   harnesses read the RTL with ``SYNTHESIS`` defined, so the assertions of
