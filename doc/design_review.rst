@@ -580,8 +580,7 @@ bound was worked out again from the lane rules alone, without the RTL.
        largest burst that the lane rules allow within the service time is
        10 pulses (four stopped periods before a good FAS, five after it until
        OOF, and the LLM and MFAS of that lane frame, still read after OOF),
-       worked out by reasoning from the lane rules and not reached by any
-       test. The assertion ``a_pending_no_overflow`` of ``bdo_otl_regs``
+       worked out by reasoning from the lane rules. The assertion ``a_pending_no_overflow`` of ``bdo_otl_regs``
        checks in every simulation that no pulse meets a full count.
      - ``otl/alarm_counter_burst_resume`` (an errored lane frame decided 203
        down to 3 cycles after a stopped period), ``otl/alarm_counter_burst_period``
@@ -591,10 +590,10 @@ bound was worked out again from the lane rules alone, without the RTL.
        latch between, before and after such a pair, and held by the walk),
        and ``otl_narrow/alarm_counter_latch_saturation`` (the pair meeting
        saturation). Each failed on the one-bit RTL and compares every latched
-       counter with the model. The tests give only a few pulses to one
-       counter within the service time, because the testbench's model does
-       not run at a ``PERIOD`` below 5, so stopped periods are at least 100
-       cycles apart. The highest waiting count reached was not measured.
+       counter with the model. ``otl/alarm_counter_burst_max`` gives one
+       counter the 10 pulses of the case above within 163 cycles at a
+       ``PERIOD`` of 1, on each position of one physical lane and on all
+       four lanes at once.
 
 The review also found points that the rule text left unstated. The take
 point in :doc:`interface` now states that a slot whose word is due in the

@@ -330,9 +330,9 @@ OTL4.4 block:
   skew only to that step.
 - A lane error counter can hold up to 15 waiting pulses, against a largest
   burst of 10 that the lane rules allow within the scanner's service time.
-  That burst was worked out by reasoning from the rules. The tests give a
-  counter only a few pulses within that time, because the testbench's model
-  does not run at a `FRAME_CTRL` `PERIOD` below 5.
+  That burst was worked out by reasoning from the rules, not proved.
+  `otl/alarm_counter_burst_max` gives one counter those 10 pulses within 163
+  cycles at a `FRAME_CTRL` `PERIOD` of 1, and every one is counted.
 - The deskew's receive latency share of 24 cycles is argued in the
   specification and seen in simulation (at most 22), not proved. The 110-word
   overflow point once aligned was measured with shared and back-to-back gaps
@@ -344,8 +344,8 @@ OTL4.4 block:
   read as the lag between lanes at any moment; a one-second latch that falls
   within the error-pulse tolerance of an error on a running lane (16 cycles
   before to 48 after the decision) is compared with the block's own pulses
-  instead of the model; the model schedules its integration tick 4 cycles
-  after the period tick, so `PERIOD` values of 1 to 4 are not simulated; when
+  instead of the model; high skew is simulated at the reset `PERIOD` only,
+  and stopped-period counts at a `PERIOD` of 1, 5 and the reset value; when
   one lane catches up at one word a cycle and the block aligns inside the
   start capacity, the model predicts no high skew where the rule may give it,
   which was not settled, and the tests avoid that case. The netlist
