@@ -1226,9 +1226,15 @@ Every test of the OTL, system, unit and harness lists appears in this table.
        LLM and 254 MFAS errors, then the close pair of
        ``otl/alarm_counter_latch``, 12 cycles apart, with all three kinds in
        both pulses, so that the LLM counter reaches 255 with the second pulse
-       and the MFAS counter saturates on it. The latch after the pair and the
-       next one, which holds the LLM and MFAS errors of the lane frame after
-       the pair, must equal the model's.
+       and the MFAS counter saturates on it. The errors are filled at a
+       ``PERIOD`` of 1. The first 54 lane frames of the position have a good
+       FAS and give 53 LLM and 54 MFAS errors. All four physical lanes are
+       held for four stopped periods after word 0 of each of the first 50,
+       so each of these gives 5 LLM and 5 MFAS errors without OOF, and every
+       counter of every position gets 200 errors from the holds. ``PERIOD``
+       is set back to its reset value before the pair. The latch after the
+       pair and the next one, which holds the LLM and MFAS errors of the lane
+       frame after the pair, must equal the model's.
    * - Reset and quiet ports
      - the reset assertion of ``tb_otl``, ``otl/alarm_reset`` (three resets
        in traffic with every input active and an APB access in cycle 0),

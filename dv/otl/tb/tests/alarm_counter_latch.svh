@@ -1,5 +1,74 @@
 // Latches placed around two close error pulses of one position
 
+// CHECKER ACROSS A NEW PERIOD
+// As in the burst tests, the period tick is not compared from a FRAME_CTRL
+// write until the design's first tick after it, where the model takes the new
+// period and the tick offset is learned again. Ticks up to relearn_after are
+// skipped, because at a PERIOD of 1 the old value still ticks every cycle
+// until the write has landed.
+class latch_period_checker extends bdo_otl_alarm_checker;
+  bit          relearn;
+  int unsigned new_period;
+  longint      relearn_after;
+
+  function new(input virtual bdo_otl_tb_if vif, input bdo_otl_env env,
+               input bdo_otl_alarm_model model);
+    super.new(vif, env, model);
+  endfunction
+
+  virtual function void sample(input longint cycle);
+    if (!relearn || !active) begin
+      super.sample(cycle);
+      return;
+    end
+    if (cycle < env.accept_from || !checking) return;
+    model.step(cycle, vif.lane_rx, vif.one_second);
+    collect(cycle);
+    check_signals(cycle);
+    check_pulses(cycle);
+    check_stop_ticks(cycle);
+    if (vif.period_tick && cycle > relearn_after) begin
+      model.frame_period = new_period;
+      model.period_count = 0;
+      model_ticks.delete();
+      tick_offset = NO_OFFSET;
+      relearn     = 0;
+    end
+    check_numbers(cycle);
+    track_latches(cycle);
+    track_sticky(cycle);
+    check_irq(cycle);
+  endfunction
+
+  function void check_stop_ticks(input longint cycle);
+    for (int phy = 0; phy < PHY_LANES; phy++) begin
+      if (model.idle[phy] == 0 && !vif.lane_rx[phy].valid) model_stops[phy].push_back(cycle);
+      if (vif.stop_tick[phy]) begin
+        longint offset;
+        if (model_stops[phy].size() == 0)
+          fail($sformatf(
+               "stop_tick of physical lane %0d at cycle %0d with no stopped period", phy, cycle));
+        offset = cycle - model_stops[phy].pop_front();
+        if (stop_offset == NO_OFFSET) stop_offset = offset;
+        else if (offset != stop_offset)
+          fail($sformatf(
+               "stop_tick of physical lane %0d %0d cycles from the model's, earlier %0d",
+               phy,
+               offset,
+               stop_offset
+               ));
+        stops_checked++;
+      end
+      if (model_stops[phy].size() > 0 && cycle > model_stops[phy][0] + model.late_cycles)
+        fail($sformatf(
+             "physical lane %0d: no stop_tick for the stopped period of cycle %0d",
+             phy,
+             model_stops[phy][0]
+             ));
+    end
+  endfunction
+endclass
+
 // CLOSE PAIR AROUND A LATCH
 // Every physical lane is held for one stopped period a few lane words before
 // the decision of an errored lane frame of one position, then resumed. The
@@ -33,6 +102,7 @@ class alarm_counter_latch extends alarm_latch_stop;
   longint stop_cycles[PHY_LANES];  // of every physical lane, -1 before the first hold
   longint stop_pulses[PHY_LANES];
   longint decision;  // the model's decision of the errored lane frame
+  int base_count;  // errors on every counter of every position before the round
 
   function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     super.new(name, vif, cfg);
@@ -154,6 +224,7 @@ class alarm_counter_latch extends alarm_latch_stop;
       int expected = stopped;
       if (p / PHY_POSITIONS != phy)
         expected = stop_pulses[p/PHY_POSITIONS] > from && stop_pulses[p/PHY_POSITIONS] <= latch.cycle;
+      expected += base_count;
       if (p == position) expected += k == LANE_ERROR_FAS ? fas : k == LANE_ERROR_LLM ? llm : mfas;
       expect_model(latch.count[p][k] == expected, $sformatf(
                    "%s: %0d %s errors latched on position %0d, expected %0d",
@@ -332,19 +403,40 @@ class alarm_counter_latch extends alarm_latch_stop;
 endclass
 
 // SATURATION AND A CLOSE PAIR
-// In one interval a position gets 253 LLM and 254 MFAS errors, one lane frame
-// each, and then the close pair, each pulse with all three kinds. The LLM
-// counter reaches all ones with the pair's second pulse, and the MFAS counter
-// reaches it with the first and saturates on the second. The lane frame after
-// the pair is an LLM and MFAS error against it and falls in the next interval.
+// In one interval a position gets 253 LLM and 254 MFAS errors and then the
+// close pair, each pulse with all three kinds. The LLM counter reaches all
+// ones with the pair's second pulse, and the MFAS counter reaches it with the
+// first and saturates on the second. The lane frame after the pair is an LLM
+// and MFAS error against it and falls in the next interval.
+//
+// The run is filled at a PERIOD of one cycle. Every physical lane is held for
+// four stopped periods just after lane frame word 0 of each of the first 50
+// errored lane frames, which keeps the FAS run below OOF and gives five LLM
+// and five MFAS errors per lane frame. Every position also takes the four
+// FAS, LLM and MFAS errors of each hold. PERIOD goes back to its reset value
+// before the pair.
 class alarm_counter_latch_saturation extends alarm_counter_latch;
   localparam int LLM_BEFORE = 253;
   localparam int MFAS_BEFORE = 254;
   localparam logic [7:0] MFAS_MASK = 8'h01;
+  localparam int unsigned FILL_PERIOD = 1;
+  localparam int FILL_HOLDS = 50;  // lane frames with stopped periods before them
+  localparam int FILL_STOPS = 4;  // stopped periods per hold
+  localparam int FILL_ERRORS = FILL_HOLDS * FILL_STOPS;
+  localparam int LLM_FRAMES = LLM_BEFORE - FILL_ERRORS;  // odd, for llm_offset
+  localparam int MFAS_FRAMES = MFAS_BEFORE - FILL_ERRORS;
+  localparam longint WRITE_CYCLES = 16;  // FRAME_CTRL write to the new PERIOD counting
+
+  latch_period_checker periods;
 
   function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     super.new(name, vif, cfg);
-    watchdog_cycles = longint'(MFAS_BEFORE + 40) * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    periods = new(vif, env, model);
+    periods.verbose = env.verbose;
+    foreach (env.observers[i])
+    if (env.observers[i] == bdo_otl_observer'(alarms)) env.observers[i] = periods;
+    alarms = periods;
+    watchdog_cycles = longint'(MFAS_FRAMES + 40) * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
   endfunction
 
@@ -352,7 +444,7 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
   // one lane. Each lane frame differs from the one before, the last is zero,
   // and the lane number never changes.
   function int llm_offset(input int i);
-    if (i >= LLM_BEFORE) return 0;
+    if (i >= LLM_FRAMES) return 0;
     if (i < 3) return i == 0 ? OTL_LANES : i == 1 ? 2 * OTL_LANES : 0;
     return (i - 3) % 2 == 0 ? OTL_LANES : 0;
   endfunction
@@ -362,6 +454,76 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
     corrupt_frame(frame, FAS_LLM_BYTE, 8'(sent) ^ 8'((sent + offset) % LLM_COUNT));
   endfunction
 
+  // PERIOD CHANGE
+  // Written right after a design tick, so that no tick of the old value can
+  // be taken for the first one of the new value
+  task set_period(input int unsigned period);
+    longint limit = env.cycle + 2 * longint'(model.frame_period) + 16;
+    wait_settled();
+    while (!vif.period_tick) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("no period_tick to write FRAME_CTRL after");
+    end
+    periods.new_period = period;
+    periods.relearn_after = env.cycle + 2048;
+    periods.relearn = 1;
+    env.ctrl.frame_period = period_t'(period);
+    write_reg(OTL_REG_FRAME_CTRL, {22'h0, env.ctrl.frame_period});
+    periods.relearn_after = env.cycle + WRITE_CYCLES;
+    limit = env.cycle + 2048;
+    while (periods.relearn) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("no period_tick in 2,048 cycles after a PERIOD write");
+    end
+    $display("cycle %0d: PERIOD %0d", env.cycle, period);
+  endtask
+
+  // FILL
+  // Until the position has been given every lane word before `word`
+  task wait_word(input longint word);
+    longint limit = env.cycle + 4 * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    while (env.far_end.next_word[position] < word) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail($sformatf("position %0d did not reach lane word %0d",
+                                                position, word));
+    end
+    if (env.far_end.next_word[position] != word)
+      env.fail($sformatf("test timing: position %0d passed lane word %0d", position, word));
+  endtask
+
+  function bit stops_reached(input int start[PHY_LANES]);
+    for (int p = 0; p < PHY_LANES; p++)
+    if (model.stopped_periods[p] < start[p] + FILL_STOPS) return 0;
+    return 1;
+  endfunction
+
+  // Every physical lane held after lane frame word 0 of the frame until the
+  // model has counted four stopped periods on each of them
+  task hold_in_frame(input longint frame);
+    int     start[PHY_LANES];
+    int     counted;
+    longint limit;
+    wait_word(frame * FRAME_LANE_WORDS + 1);
+    counted = model.counted_frames[position];
+    foreach (start[p]) start[p] = model.stopped_periods[p];
+    for (int p = 0; p < PHY_LANES; p++) env.far_end.hold(p);
+    limit = env.cycle + longint'(FILL_STOPS + 1) * LANE_FRAME_FRAMES * model.frame_period + 64;
+    while (!stops_reached(start)) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("no stopped periods from the held lanes");
+    end
+    for (int p = 0; p < PHY_LANES; p++) env.far_end.resume(p);
+    wait_word(frame * FRAME_LANE_WORDS + DECISION_WORDS);
+    env.wait_cycles(2);
+    expect_model(model.counted_frames[position] == counted + 1 && !model.oof[position],
+                 $sformatf("position %0d: lane frame %0d read in frame after the hold", position,
+                           frame));
+    foreach (start[p])
+    expect_model(model.stopped_periods[p] == start[p] + FILL_STOPS, $sformatf(
+                 "physical lane %0d: %0d stopped periods in the hold, expected %0d", p,
+                 model.stopped_periods[p] - start[p], FILL_STOPS));
+  endtask
+
   virtual task body();
     longint first_frame;
     int count_max = (1 << cfg_bits()) - 1;
@@ -369,22 +531,29 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
       env.fail($sformatf("the test needs 8-bit counters, the build has %0d", cfg_bits()));
     configure();
     strobe_check_exact(0, 0, 0, 0, "latch before the run");
+    set_period(FILL_PERIOD);
 
-    // MFAS corrupted in lane frames 0 to 252, so 253 is an error against 252,
-    // and LLMs off in 0 to 252; lane frame 254 is the errored one of the pair
+    // MFAS corrupted in lane frames 0 to 52, so 53 is an error against 52,
+    // and LLMs off in 0 to 52; lane frame 54 is the errored one of the pair
     choose_position();
     first_frame = lane_frame_after(2 * FRAME_LANE_WORDS);
-    for (int i = 0; i < MFAS_BEFORE; i++) begin
+    for (int i = 0; i < MFAS_FRAMES; i++) begin
       longint frame = first_frame + longint'(i) * OTL_LANES;
       set_llm_offset(frame, llm_offset(i));
-      if (i < MFAS_BEFORE - 1) corrupt_frame(frame, FAS_MFAS_BYTE, i % 2 == 0 ? 8'h01 : 8'h02);
+      if (i < MFAS_FRAMES - 1) corrupt_frame(frame, FAS_MFAS_BYTE, i % 2 == 0 ? 8'h01 : 8'h02);
     end
-    errored_frame = first_frame + longint'(MFAS_BEFORE) * OTL_LANES;
+    errored_frame = first_frame + longint'(MFAS_FRAMES) * OTL_LANES;
     corrupt_frame(errored_frame, FAS_BYTE, FAS_MASK);
     corrupt_frame(errored_frame, FAS_MFAS_BYTE, MFAS_MASK);
     set_llm_offset(errored_frame, OTL_LANES);
     $display("cycle %0d: position %0d (lane %0d), errors in frames %0d to %0d", env.cycle,
              position, env.far_end.source[position], first_frame, errored_frame);
+
+    for (int i = 0; i < FILL_HOLDS; i++) hold_in_frame(first_frame + longint'(i) * OTL_LANES);
+    base_count = FILL_ERRORS;
+    $display("cycle %0d: %0d holds of %0d stopped periods done", env.cycle, FILL_HOLDS,
+             FILL_STOPS);
+    set_period(FRAME_PERIOD_DEFAULT);
 
     watch_pulses();
     hold_before(errored_frame);
@@ -392,10 +561,12 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
     find_stop_pulse();
     resume_for(stop_pulse + PAIR_CYCLES);
     check_pair_timing();
-    strobe_check_exact(1, 1, LLM_BEFORE + 1, count_max - 1, "latch after the pair");
+    strobe_check_exact(1, 1, LLM_BEFORE + 1 - base_count, count_max - 1 - base_count,
+                       "latch after the pair");
     expect_model(model.latches[$].errors[position][LANE_ERROR_LLM] == LLM_BEFORE + 2 &&
                  model.latches[$].errors[position][LANE_ERROR_MFAS] == MFAS_BEFORE + 2,
                  "the pair took LLM to all ones and MFAS one past it");
+    base_count = 0;
 
     // The lane frame after the errored one
     wait_model_aligned(12);
