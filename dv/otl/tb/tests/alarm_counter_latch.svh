@@ -526,6 +526,8 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
 
   virtual task body();
     longint first_frame;
+    longint limit;
+    int     counted;
     int count_max = (1 << cfg_bits()) - 1;
     if (count_max != 255)
       env.fail($sformatf("the test needs 8-bit counters, the build has %0d", cfg_bits()));
@@ -568,8 +570,16 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
                  "the pair took LLM to all ones and MFAS one past it");
     base_count = 0;
 
-    // The lane frame after the errored one
+    // The lane frame after the errored one. The strobe waits for its decision
+    // and pulse window, else the latch comes a lane frame too early.
+    counted = model.counted_frames[position];
     wait_model_aligned(12);
+    limit = env.cycle + 2 * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
+    while (model.counted_frames[position] == counted) begin
+      env.wait_cycles(1);
+      if (env.cycle > limit) env.fail("the lane frame after the errored one was not read");
+    end
+    run_to(model.last_decision[position] + model.late_cycles + LATCH_GAP);
     strobe_check_exact(0, 0, 1, 1, "latch after the saturated one");
     env.wait_frames(2);
   endtask
