@@ -229,9 +229,9 @@ after each step in turn.
 | framer transmit, FEC model, OTL transmit, skew, OTL receive, framer receive | zero errors and no defect in both blocks; a lane cut takes the framer into dLOF and this block into LOL in the predicted frames, and both recover | `make test` (system/*) |
 | proofs at a small size | a lane never declares IF without its two good FAS (lane frame of 16 words, k-induction of length 4); no chunk is read before it is written or after it is overwritten, and every finished chunk is written within four cycles (3 block rows a frame, 2 blocks a lane, k-induction of depth 4) | `make formal` |
 | deskew model | no read before write or after overwrite, frame order, no loss within the capacity; 5,740 states at 3 lanes, 4 blocks a lane | `make model` |
-| total cell area | 16,460.2 um2 (14,000.2 standard cells, 2,460.0 macros), 107,806 cells | `make synth` |
-| worst setup slack at 2.5 ns, slow corner, before placement | +1,077.8 ps; the released-reset data paths +1,578.5 ps | `make synth` |
-| area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,846.2 um2 (38,553 cells); reorder 3,864.8 (33,435); deskew 3,925.4 with its ten 64x64 banks (15,238); transmitter 3,691.5 (22,455); registers 627.1 with the two 64x20 counter macros (3,611); frame timer 92.3 (648). These come from the run with the hierarchy kept, so they do not add up to the flat total above | `make synth` |
+| total cell area | 16,822.1 um2 (14,362.1 standard cells, 2,460.0 macros), 111,622 cells | `make synth` |
+| worst setup slack at 2.5 ns, slow corner, before placement | +1,077.8 ps; the released-reset data paths +1,561.4 ps | `make synth` |
+| area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,846.2 um2 (38,553 cells); reorder 3,864.8 (33,435); deskew 3,925.4 with its ten 64x64 banks (15,238); transmitter 3,690.8 (22,468); registers 941.0 with the two 64x20 counter macros (5,992); frame timer 92.3 (648). These come from the run with the hierarchy kept, so they do not add up to the flat total above | `make synth` |
 | line and branch coverage of the OTL units | rx_lane, rx_timer, rx_reorder, rx_deskew and tx 100% and 100%; regs 99.7% and 98.9% | `make coverage` |
 | mutants (deliberate test bugs), 30 rows across the OTL units, 16 in control logic (two rows whose lines went with the transmit take rule and the pending-count change were replaced by a later draw) | 27 killed, 1 proved equivalent with eqy (M052), 2 waived with their reasons (M046, M059) | `make mutants` |
 | netlist simulation of the RTL before the lane recovery, high skew, frame period and transmit latency changes, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start; not yet repeated on the current netlist | passes: 23 frames (9,539 words) compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
@@ -241,8 +241,10 @@ after each step in turn.
 
 The reorder's area is the 20 x 20 crossbar of lane words with their tags and
 the gather and hold flops of every lane. The transmitter's is its two block
-rows of buffer (5,120 flops behind clock gates). The requirements set no area
-target for the OTL block.
+rows of buffer (5,120 flops behind clock gates). In the register unit, the
+4-bit counts of waiting error pulses and their carries (480 flops) cost
+314 um2 over the single pending bit of the earlier RTL. The requirements set
+no area target for the OTL block.
 
 ## Known issues
 
