@@ -237,7 +237,7 @@ after each step in turn.
 | netlist simulation of the RTL before the lane recovery, high skew, frame period and transmit latency changes, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start; not yet repeated on the current netlist | passes: 23 frames (9,539 words) compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
 | layout of the frame timer unit | 848 standard cells, 747 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,270.5 and +50.4 ps (WC), +1,395.6 and +49.3 ps (BC); recovery and removal +1,270.5 and +59.5 ps (WC), +1,395.6 and +53.9 ps (BC); 99.6 um2 at 44.3% | `make pnr-otl OTL_UNITS=bdo_otl_rx_timer` |
 | layout of one receive lane unit | 2,214 standard cells, 2,068 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,317.7 and +56.9 ps (WC), +1,414.4 and +39.6 ps (BC); recovery and removal +1,317.7 and +56.9 ps (WC), +1,414.4 and +51.7 ps (BC); 254.4 um2 at 42.8% | `make pnr-otl OTL_UNITS=bdo_otl_rx_lane` |
-| layout of the register unit with its two 64x20 macros | 4,949 standard cells and 2 macros, 5,124 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,000.8 and +35.4 ps (WC), +1,254.2 and +20.5 ps (BC); recovery and removal +1,000.8 and +46.8 ps (WC), +1,254.2 and +48.0 ps (BC); 713.4 um2 (594.3 standard cells) at 45.7% | `make pnr-otl OTL_UNITS=bdo_otl_regs` |
+| layout of the register unit with its two 64x20 macros | 7,956 standard cells and 2 macros, 7,998 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +997.5 and +41.0 ps (WC), +1,251.3 and +29.0 ps (BC); recovery and removal +997.5 and +44.6 ps (WC), +1,251.3 and +47.9 ps (BC); 1,077.6 um2 (958.5 standard cells) at 45.0% | `make pnr-otl OTL_UNITS=bdo_otl_regs` |
 | layout of the deskew unit with its ten 64x64 banks | 20,457 standard cells and 10 macros, 19,848 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +512.5 and +45.1 ps (WC), +1,212.4 and +40.9 ps (BC); recovery and removal +931.1 and +45.1 ps (WC), +1,212.4 and +44.6 ps (BC); 4,235.0 um2 (1,894.2 standard cells) at 39.6% | `make pnr-otl OTL_UNITS=bdo_otl_rx_deskew` |
 
 The reorder's area is the 20 x 20 crossbar of lane words with their tags and
