@@ -233,14 +233,18 @@ class alarm_counter_burst extends alarm_base;
   task most_pulses(input int s, input int phys[$]);
     int     phy = s / PHY_POSITIONS;
     longint frame = errored_frame(env.far_end.source[s], 1);
-    int     stopped = model.stopped_periods[phy];
-    int     counted = model.counted_frames[s];
+    int     stopped;
+    int     counted;
     longint first = -1;
     longint last = -1;
     watched = s;
     pulse_log.delete();
 
+    // The counts are taken at the hold, because errored_frame() may choose the
+    // lane frame after next, and the lane frame before it is then still counted
     wait_next_word(s, frame * FRAME_LANE_WORDS + 1);
+    stopped = model.stopped_periods[phy];
+    counted = model.counted_frames[s];
     hold(phys);
     wait_stops(phy, stopped + 4);
     resume(phys);
