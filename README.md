@@ -8,9 +8,9 @@ SystemVerilog on one core clock of 2.5 ns and written for the ASAP7 flow:
 - `bdo_otl_top`, an OTL4.4 multilane receiver and transmitter that carries
   the OTU4 over 20 logical lanes on four physical lanes.
 
-The ID registers of both blocks read release 1.1. Release 1.1 is not closed
-yet: three of the OTL block's six units have not been laid out (see the
-known issues).
+The ID registers of both blocks read release 1.1. Release 1.1 is not closed:
+the OTL block's reorder and transmitter units have not been routed to the
+end (see the known issues).
 
 Each block has its own package, configuration struct, register block and C
 header. They share the reset synchronizer, clock-gate and RAM wrappers.
@@ -302,17 +302,25 @@ Both blocks:
 OTL4.4 block:
 
 - The block is laid out unit by unit (`make pnr-otl`), one receive lane
-  standing for the 20, because it synthesizes to about 108,000 cells. On the
-  current RTL the frame timer, one receive lane and the register unit are
-  placed and routed with every check met. The reorder, deskew and
-  transmitter units are not yet laid out. Their first runs on this RTL were
-  stopped in detailed routing, on a machine shared with test runs: the
-  reorder after about two hours, with 16,366 router violations left after
-  the first router iteration, and the transmitter and deskew during their
-  first router iteration (placement, clock tree and global routing done). The unit budgets of 500 ps in and out do
-  not add up to the clock period, so a path from one unit into the next is
-  timed whole only before placement, and the top's wiring and reset
-  synchronizer are not laid out.
+  standing for the 20, because it synthesizes to about 112,000 cells. On the
+  current RTL the frame timer, one receive lane, the register unit and the
+  deskew unit are placed and routed with every check met. The reorder and
+  transmitter units are not. Each was run twice on this RTL, on a machine
+  shared with test runs and other layouts, and each run was stopped in
+  detailed routing. Both were placed at 40% utilization, with the clock tree
+  built and global routing done without overflow (22.6% and 13.5% of the
+  routing resources). The best figures are below.
+
+  | unit | WC setup slack after global routing | router violations when stopped |
+  |---|---|---|
+  | reorder (33,655 nets) | +995.8 ps | 5,932, at 90% of the second router iteration (16,366 after the first), after about one hour of detailed routing |
+  | transmitter (23,061 nets) | +963.4 ps | 1,076, at 40% of the first router iteration |
+
+  Hold slack, the fast corner and recovery and removal are reported only
+  after routing, so they are not known for these two units. The unit budgets
+  of 500 ps in and out do not add up to the clock period, so a path from one
+  unit into the next is timed whole only before placement, and the top's
+  wiring and reset synchronizer are not laid out.
 - A lower `TX_LATENCY` taken in traffic drops up to the old minus the new
   latency of slots with their lane words, as the framer drops their words, so
   every logical lane slips at the far end, which is out of alignment for
