@@ -180,12 +180,17 @@ class alarm_counter_burst extends alarm_base;
   task stops_then_errored(input int s, input int phys[$], input int stops, input int after);
     int     phy = s / PHY_POSITIONS;
     longint frame = errored_frame(env.far_end.source[s]);
-    int     stopped = model.stopped_periods[phy];
-    int     counted = model.counted_frames[s];
+    int     stopped;
+    int     counted;
     longint resumed;
     watched = s;
     pulse_log.delete();
+
+    // The lane frame before the errored one can be decided while we wait for
+    // word 1, so the counts are taken at the hold.
     wait_next_word(s, frame * FRAME_LANE_WORDS + 1);
+    stopped = model.stopped_periods[phy];
+    counted = model.counted_frames[s];
     hold(phys);
     wait_stops(phy, stopped + stops);
     env.wait_cycles(after);
