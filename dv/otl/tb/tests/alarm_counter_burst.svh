@@ -213,10 +213,15 @@ class alarm_counter_burst extends alarm_base;
   task errored_then_stops(input int s, input int phys[$], input int stops);
     int     phy = s / PHY_POSITIONS;
     longint frame = errored_frame(env.far_end.source[s]);
-    int     stopped = model.stopped_periods[phy];
-    int     counted = model.counted_frames[s];
+    int     stopped;
+    int     counted;
     watched = s;
     pulse_log.delete();
+
+    // Counts taken after word 0, before the errored lane frame is decided
+    wait_next_word(s, frame * FRAME_LANE_WORDS + 1);
+    stopped = model.stopped_periods[phy];
+    counted = model.counted_frames[s];
     wait_next_word(s, frame * FRAME_LANE_WORDS + 4);
     hold(phys);
     decided_cycle = model.last_decision[s];
