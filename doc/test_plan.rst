@@ -1480,9 +1480,10 @@ cover module follows them from ``one_second`` with the latch rules of
      - An APB access phase in cycle 0 after a reset
 
 A 16-bit counter of the default build reaches all ones only after 65,535
-counted lane frames with its error, which is about 535 million cycles at
-one lane word a cycle. A stopped lane does not shorten this, because it
-gives at most five errors of each kind before OOF ends the count.
+errors. One error a lane frame takes about 535 million cycles at one lane
+word a cycle. Four stopped periods before each good FAS give at most five
+LLM and MFAS errors a lane frame, which still leaves about 107 million
+cycles.
 ``c_counter_read_saturated`` is therefore reached in the narrow build, where
 all ones is 255 (``otl_narrow/alarm_counter_saturation``).
 
