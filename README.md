@@ -295,9 +295,13 @@ Framer:
 
 Both blocks:
 
-- `.ci/run` took 39 minutes on an 8-core machine that was also running a
-  netlist simulation and, for its first 25 minutes, two layouts, against the
-  aim of half an hour. It has not been timed on an idle machine.
+- `.ci/run` has not been timed on an idle machine. Its last full run here
+  took 61 minutes on an 8-core machine that was also running a netlist
+  simulation, two layouts for its first 35 minutes and other test builds,
+  against the aim of half an hour. In that run `top/default/chan_counter_saturation`
+  exceeded the 1,800-second test limit (it takes about 885 seconds in the
+  coverage build on a machine without other load), so `make coverage`
+  reported its data as missing.
 
 OTL4.4 block:
 
