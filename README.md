@@ -299,8 +299,8 @@ Both blocks:
   took 61 minutes on an 8-core machine that was also running a netlist
   simulation, two layouts for its first 35 minutes and other test builds,
   against the aim of half an hour. In that run `top/default/chan_counter_saturation`
-  exceeded the 1,800-second test limit (it takes about 885 seconds in the
-  coverage build on a machine without other load), so `make coverage`
+  exceeded the 1,800-second test limit (`scripts/test_seconds.tsv` records
+  885 seconds for it in an earlier coverage run), so `make coverage`
   reported its data as missing.
 
 OTL4.4 block:
