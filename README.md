@@ -234,7 +234,7 @@ after each step in turn.
 | area per unit, hierarchy kept (macros at their Liberty area) | 20 receive lanes 4,846.2 um2 (38,553 cells); reorder 3,864.8 (33,435); deskew 3,925.4 with its ten 64x64 banks (15,238); transmitter 3,690.8 (22,468); registers 941.0 with the two 64x20 counter macros (5,992); frame timer 92.3 (648). These come from the run with the hierarchy kept, so they do not add up to the flat total above | `make synth` |
 | line and branch coverage of the OTL units | rx_lane, rx_timer, rx_reorder, rx_deskew and tx 100% and 100%; regs 99.7% and 98.9% | `make coverage` |
 | mutants (deliberate test bugs), 30 rows across the OTL units, 16 in control logic (two rows whose lines went with the transmit take rule and the pending-count change were replaced by a later draw) | 27 killed, 1 proved equivalent with eqy (M052), 2 waived with their reasons (M046, M059) | `make mutants` |
-| netlist simulation of the RTL before the lane recovery, high skew, frame period and transmit latency changes, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start; not yet repeated on the current netlist | passes: 23 frames (9,539 words) compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
+| netlist simulation of the current RTL, loopback through lane skew (delays of 37 to 3,960 bits on the four lanes, lanes swapped) from an all-X start | passes: 9,539 words received in 23 frames from frame 40 and compared word for word with `sof`, every lane in frame with its predicted number, `lane_tx` at `TX_LATENCY` + 3, zero error counts, every control output known from reset | `make netlist-sim` (netlist-sim-otl) |
 | layout of the frame timer unit | 848 standard cells, 747 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,270.5 and +50.4 ps (WC), +1,395.6 and +49.3 ps (BC); recovery and removal +1,270.5 and +59.5 ps (WC), +1,395.6 and +53.9 ps (BC); 99.6 um2 at 44.3% | `make pnr-otl OTL_UNITS=bdo_otl_rx_timer` |
 | layout of one receive lane unit | 2,214 standard cells, 2,068 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +1,317.7 and +56.9 ps (WC), +1,414.4 and +39.6 ps (BC); recovery and removal +1,317.7 and +56.9 ps (WC), +1,414.4 and +51.7 ps (BC); 254.4 um2 at 42.8% | `make pnr-otl OTL_UNITS=bdo_otl_rx_lane` |
 | layout of the register unit with its two 64x20 macros | 7,956 standard cells and 2 macros, 7,998 nets routed, 0 unrouted, 0 router DRC violations; setup and hold slack +997.5 and +41.0 ps (WC), +1,251.3 and +29.0 ps (BC); recovery and removal +997.5 and +44.6 ps (WC), +1,251.3 and +47.9 ps (BC); 1,077.6 um2 (958.5 standard cells) at 45.0% | `make pnr-otl OTL_UNITS=bdo_otl_regs` |
