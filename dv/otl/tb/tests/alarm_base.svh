@@ -41,6 +41,15 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
   longint model_stops[PHY_LANES][$];
   int ticks_checked;
   int stops_checked;
+
+  // New PERIOD. From a FRAME_CTRL write until the design's first tick after
+  // relearn_after the period tick is not compared. In that cycle the model
+  // takes the new period, restarted there, and the tick offset is learned
+  // again within the usual bound.
+  bit relearn;
+  int unsigned new_period;
+  longint relearn_after = -1;
+  longint relearned_at = -1;
   int numbers_checked;
 
   // Latched counters as the register block must hold them
@@ -421,9 +430,25 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
   // PERIOD AND STOP TICKS
   // Both keep one offset to the model's from the first one on.
   function void check_ticks(input longint cycle);
-    if (model.period_count == 0) model_ticks.push_back(cycle);
     for (int phy = 0; phy < PHY_LANES; phy++)
     if (model.idle[phy] == 0 && !vif.lane_rx[phy].valid) model_stops[phy].push_back(cycle);
+    if (relearn) take_new_period(cycle);
+    else check_period_ticks(cycle);
+    check_stop_ticks(cycle);
+  endfunction
+
+  function void take_new_period(input longint cycle);
+    if (!vif.period_tick || cycle <= relearn_after) return;
+    model.frame_period = new_period;
+    model.period_count = 0;
+    model_ticks.delete();
+    tick_offset  = NO_OFFSET;
+    relearn      = 0;
+    relearned_at = cycle;
+  endfunction
+
+  function void check_period_ticks(input longint cycle);
+    if (model.period_count == 0) model_ticks.push_back(cycle);
     if (vif.period_tick) begin
       longint offset;
       if (model_ticks.size() == 0)
@@ -443,6 +468,9 @@ class bdo_otl_alarm_checker extends bdo_otl_observer;
     end
     if (model_ticks.size() > 0 && cycle > model_ticks[0] + model.tick_cycles + 2)
       fail($sformatf("no period_tick for the model's tick at cycle %0d", model_ticks[0]));
+  endfunction
+
+  function void check_stop_ticks(input longint cycle);
     for (int phy = 0; phy < PHY_LANES; phy++) begin
       if (vif.stop_tick[phy]) begin
         longint offset;

@@ -1,75 +1,5 @@
 // Error pulses of one kind on one position that come close together.
 
-// CHECKER ACROSS A NEW PERIOD
-// The design's first tick after a FRAME_CTRL write may come at any count. From
-// the write until that tick the period tick is not compared. In the cycle of
-// that tick the model takes the new period, restarted there, and the tick
-// offset is learned again within the usual bound.
-class burst_alarm_checker extends bdo_otl_alarm_checker;
-  bit          relearn;
-  int unsigned new_period;
-  longint      relearned_at = -1;
-
-  function new(input virtual bdo_otl_tb_if vif, input bdo_otl_env env,
-               input bdo_otl_alarm_model model);
-    super.new(vif, env, model);
-  endfunction
-
-  virtual function void sample(input longint cycle);
-    if (!relearn || !active) begin
-      super.sample(cycle);
-      return;
-    end
-    if (cycle < env.accept_from || !checking) return;
-    model.step(cycle, vif.lane_rx, vif.one_second);
-    collect(cycle);
-    check_signals(cycle);
-    check_pulses(cycle);
-    check_stop_ticks(cycle);
-    if (vif.period_tick) begin
-      model.frame_period = new_period;
-      model.period_count = 0;
-      model_ticks.delete();
-      tick_offset  = NO_OFFSET;
-      relearn      = 0;
-      relearned_at = cycle;
-    end
-    check_numbers(cycle);
-    track_latches(cycle);
-    track_sticky(cycle);
-    check_irq(cycle);
-  endfunction
-
-  // Stop ticks as the base checker holds them
-  function void check_stop_ticks(input longint cycle);
-    for (int phy = 0; phy < PHY_LANES; phy++) begin
-      if (model.idle[phy] == 0 && !vif.lane_rx[phy].valid) model_stops[phy].push_back(cycle);
-      if (vif.stop_tick[phy]) begin
-        longint offset;
-        if (model_stops[phy].size() == 0)
-          fail($sformatf(
-               "stop_tick of physical lane %0d at cycle %0d with no stopped period", phy, cycle));
-        offset = cycle - model_stops[phy].pop_front();
-        if (stop_offset == NO_OFFSET) stop_offset = offset;
-        else if (offset != stop_offset)
-          fail($sformatf(
-               "stop_tick of physical lane %0d %0d cycles from the model's, earlier %0d",
-               phy,
-               offset,
-               stop_offset
-               ));
-        stops_checked++;
-      end
-      if (model_stops[phy].size() > 0 && cycle > model_stops[phy][0] + model.late_cycles)
-        fail($sformatf(
-             "physical lane %0d: no stop_tick for the stopped period of cycle %0d",
-             phy,
-             model_stops[phy][0]
-             ));
-    end
-  endfunction
-endclass
-
 // TESTS
 // A physical lane, or all four, is held so that its stopped periods and an
 // errored lane frame (FAS, LLM and MFAS bytes wrong) of one position come a
@@ -81,7 +11,6 @@ class alarm_counter_burst extends alarm_base;
   localparam int unsigned SHORTEST_PERIOD = 1;
   localparam longint SERVICE_CYCLES = 184;  // longest wait of a counter for the scanner
 
-  burst_alarm_checker burst;
   int                 watched = -1;  // position whose pulses are printed
   longint             pulse_log[$];
   longint             stop_cycle;
@@ -89,11 +18,6 @@ class alarm_counter_burst extends alarm_base;
 
   function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     super.new(name, vif, cfg);
-    burst = new(vif, env, model);
-    burst.verbose = env.verbose;
-    foreach (env.observers[i])
-    if (env.observers[i] == bdo_otl_observer'(alarms)) env.observers[i] = burst;
-    alarms = burst;
     watchdog_cycles = 1_500_000;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
   endfunction
@@ -312,17 +236,17 @@ class alarm_counter_burst extends alarm_base;
       env.wait_cycles(1);
       if (env.cycle > limit) env.fail("no period_tick to write FRAME_CTRL after");
     end
-    burst.new_period = period;
-    burst.relearn = 1;
+    alarms.new_period = period;
+    alarms.relearn = 1;
     env.ctrl.frame_period = period_t'(period);
     write_reg(OTL_REG_FRAME_CTRL, {22'h0, env.ctrl.frame_period});
     limit = env.cycle + 2048;
-    while (burst.relearn) begin
+    while (alarms.relearn) begin
       env.wait_cycles(1);
       if (env.cycle > limit) env.fail("no period_tick in 2,048 cycles after a PERIOD write");
     end
     $display("cycle %0d: PERIOD %0d, first tick at cycle %0d", env.cycle, period,
-             burst.relearned_at);
+             alarms.relearned_at);
   endtask
 
   // CHECKS

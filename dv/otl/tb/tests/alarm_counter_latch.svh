@@ -1,74 +1,5 @@
 // Latches placed around two close error pulses of one position
 
-// CHECKER ACROSS A NEW PERIOD
-// As in the burst tests, the period tick is not compared from a FRAME_CTRL
-// write until the design's first tick after it, where the model takes the new
-// period and the tick offset is learned again. Ticks up to relearn_after are
-// skipped, because at a PERIOD of 1 the old value still ticks every cycle
-// until the write has landed.
-class latch_period_checker extends bdo_otl_alarm_checker;
-  bit          relearn;
-  int unsigned new_period;
-  longint      relearn_after;
-
-  function new(input virtual bdo_otl_tb_if vif, input bdo_otl_env env,
-               input bdo_otl_alarm_model model);
-    super.new(vif, env, model);
-  endfunction
-
-  virtual function void sample(input longint cycle);
-    if (!relearn || !active) begin
-      super.sample(cycle);
-      return;
-    end
-    if (cycle < env.accept_from || !checking) return;
-    model.step(cycle, vif.lane_rx, vif.one_second);
-    collect(cycle);
-    check_signals(cycle);
-    check_pulses(cycle);
-    check_stop_ticks(cycle);
-    if (vif.period_tick && cycle > relearn_after) begin
-      model.frame_period = new_period;
-      model.period_count = 0;
-      model_ticks.delete();
-      tick_offset = NO_OFFSET;
-      relearn     = 0;
-    end
-    check_numbers(cycle);
-    track_latches(cycle);
-    track_sticky(cycle);
-    check_irq(cycle);
-  endfunction
-
-  function void check_stop_ticks(input longint cycle);
-    for (int phy = 0; phy < PHY_LANES; phy++) begin
-      if (model.idle[phy] == 0 && !vif.lane_rx[phy].valid) model_stops[phy].push_back(cycle);
-      if (vif.stop_tick[phy]) begin
-        longint offset;
-        if (model_stops[phy].size() == 0)
-          fail($sformatf(
-               "stop_tick of physical lane %0d at cycle %0d with no stopped period", phy, cycle));
-        offset = cycle - model_stops[phy].pop_front();
-        if (stop_offset == NO_OFFSET) stop_offset = offset;
-        else if (offset != stop_offset)
-          fail($sformatf(
-               "stop_tick of physical lane %0d %0d cycles from the model's, earlier %0d",
-               phy,
-               offset,
-               stop_offset
-               ));
-        stops_checked++;
-      end
-      if (model_stops[phy].size() > 0 && cycle > model_stops[phy][0] + model.late_cycles)
-        fail($sformatf(
-             "physical lane %0d: no stop_tick for the stopped period of cycle %0d",
-             phy,
-             model_stops[phy][0]
-             ));
-    end
-  endfunction
-endclass
-
 // CLOSE PAIR AROUND A LATCH
 // Every physical lane is held for one stopped period a few lane words before
 // the decision of an errored lane frame of one position, then resumed. The
@@ -427,15 +358,8 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
   localparam int MFAS_FRAMES = MFAS_BEFORE - FILL_ERRORS;
   localparam longint WRITE_CYCLES = 16;  // FRAME_CTRL write to the new PERIOD counting
 
-  latch_period_checker periods;
-
   function new(input string name, input virtual bdo_otl_tb_if vif, input bdo_otl_cfg_t cfg);
     super.new(name, vif, cfg);
-    periods = new(vif, env, model);
-    periods.verbose = env.verbose;
-    foreach (env.observers[i])
-    if (env.observers[i] == bdo_otl_observer'(alarms)) env.observers[i] = periods;
-    alarms = periods;
     watchdog_cycles = longint'(MFAS_FRAMES + 40) * LANE_FRAME_FRAMES * FRAME_PERIOD_DEFAULT;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
   endfunction
@@ -464,14 +388,14 @@ class alarm_counter_latch_saturation extends alarm_counter_latch;
       env.wait_cycles(1);
       if (env.cycle > limit) env.fail("no period_tick to write FRAME_CTRL after");
     end
-    periods.new_period = period;
-    periods.relearn_after = env.cycle + 2048;
-    periods.relearn = 1;
+    alarms.new_period = period;
+    alarms.relearn_after = env.cycle + 2048;
+    alarms.relearn = 1;
     env.ctrl.frame_period = period_t'(period);
     write_reg(OTL_REG_FRAME_CTRL, {22'h0, env.ctrl.frame_period});
-    periods.relearn_after = env.cycle + WRITE_CYCLES;
+    alarms.relearn_after = env.cycle + WRITE_CYCLES;
     limit = env.cycle + 2048;
-    while (periods.relearn) begin
+    while (alarms.relearn) begin
       env.wait_cycles(1);
       if (env.cycle > limit) env.fail("no period_tick in 2,048 cycles after a PERIOD write");
     end
